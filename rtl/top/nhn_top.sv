@@ -1,0 +1,517 @@
+`include "nhn_assert.svh"
+
+module nhn_top
+  import nhn_cfg_pkg::*;
+  import nhn_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+
+    // caching agents: REQ
+    input  agent_mask_t                         req_valid_i,
+    input  req_flit_t   [NumAgents-1:0]         req_flit_i,
+    output agent_mask_t                         req_credit_o,
+    // caching agents: SNP
+    output agent_mask_t                         snp_valid_o,
+    output snp_flit_t   [NumAgents-1:0]         snp_flit_o,
+    input  agent_mask_t                         snp_credit_i,
+    // caching agents: RSP_IN
+    input  agent_mask_t                         rspi_valid_i,
+    input  rspi_flit_t  [NumAgents-1:0]         rspi_flit_i,
+    output agent_mask_t                         rspi_credit_o,
+    // caching agents: RSP_OUT
+    output agent_mask_t                         rspo_valid_o,
+    output rspo_flit_t  [NumAgents-1:0]         rspo_flit_o,
+    input  agent_mask_t                         rspo_credit_i,
+    // caching agents: DAT_IN
+    input  agent_mask_t                         dati_valid_i,
+    input  dati_flit_t  [NumAgents-1:0]         dati_flit_i,
+    output agent_mask_t                         dati_credit_o,
+    // caching agents: DAT_OUT
+    output agent_mask_t                         dato_valid_o,
+    output dato_flit_t  [NumAgents-1:0]         dato_flit_o,
+    input  agent_mask_t                         dato_credit_i,
+
+    // AXI4 manager to memory
+    output logic                                m_axi_awvalid_o,
+    input  logic                                m_axi_awready_i,
+    output logic        [AxiIdW-1:0]            m_axi_awid_o,
+    output addr_t                               m_axi_awaddr_o,
+    output logic        [7:0]                   m_axi_awlen_o,
+    output logic        [2:0]                   m_axi_awsize_o,
+    output logic        [1:0]                   m_axi_awburst_o,
+    output logic                                m_axi_wvalid_o,
+    input  logic                                m_axi_wready_i,
+    output logic        [AxiDataW-1:0]          m_axi_wdata_o,
+    output logic        [AxiStrbW-1:0]          m_axi_wstrb_o,
+    output logic                                m_axi_wlast_o,
+    input  logic                                m_axi_bvalid_i,
+    output logic                                m_axi_bready_o,
+    input  logic        [AxiIdW-1:0]            m_axi_bid_i,
+    input  logic        [1:0]                   m_axi_bresp_i,
+    output logic                                m_axi_arvalid_o,
+    input  logic                                m_axi_arready_i,
+    output logic        [AxiIdW-1:0]            m_axi_arid_o,
+    output addr_t                               m_axi_araddr_o,
+    output logic        [7:0]                   m_axi_arlen_o,
+    output logic        [2:0]                   m_axi_arsize_o,
+    output logic        [1:0]                   m_axi_arburst_o,
+    input  logic                                m_axi_rvalid_i,
+    output logic                                m_axi_rready_o,
+    input  logic        [AxiIdW-1:0]            m_axi_rid_i,
+    input  logic        [AxiDataW-1:0]          m_axi_rdata_i,
+    input  logic        [1:0]                   m_axi_rresp_i,
+    input  logic                                m_axi_rlast_i,
+
+    // AXI4 I/O-coherent subordinate
+    input  logic                                s_axi_awvalid_i,
+    output logic                                s_axi_awready_o,
+    input  logic        [IoIdW-1:0]             s_axi_awid_i,
+    input  addr_t                               s_axi_awaddr_i,
+    input  logic        [7:0]                   s_axi_awlen_i,
+    input  logic        [2:0]                   s_axi_awsize_i,
+    input  logic        [1:0]                   s_axi_awburst_i,
+    input  logic        [3:0]                   s_axi_awqos_i,
+    input  logic                                s_axi_wvalid_i,
+    output logic                                s_axi_wready_o,
+    input  logic        [IoDataW-1:0]           s_axi_wdata_i,
+    input  logic        [IoStrbW-1:0]           s_axi_wstrb_i,
+    input  logic                                s_axi_wlast_i,
+    output logic                                s_axi_bvalid_o,
+    input  logic                                s_axi_bready_i,
+    output logic        [IoIdW-1:0]             s_axi_bid_o,
+    output logic        [1:0]                   s_axi_bresp_o,
+    input  logic                                s_axi_arvalid_i,
+    output logic                                s_axi_arready_o,
+    input  logic        [IoIdW-1:0]             s_axi_arid_i,
+    input  addr_t                               s_axi_araddr_i,
+    input  logic        [7:0]                   s_axi_arlen_i,
+    input  logic        [2:0]                   s_axi_arsize_i,
+    input  logic        [1:0]                   s_axi_arburst_i,
+    input  logic        [3:0]                   s_axi_arqos_i,
+    output logic                                s_axi_rvalid_o,
+    input  logic                                s_axi_rready_i,
+    output logic        [IoIdW-1:0]             s_axi_rid_o,
+    output logic        [IoDataW-1:0]           s_axi_rdata_o,
+    output logic        [1:0]                   s_axi_rresp_o,
+    output logic                                s_axi_rlast_o,
+
+    // APB registers
+    input  logic                                apb_psel_i,
+    input  logic                                apb_penable_i,
+    input  logic                                apb_pwrite_i,
+    input  logic        [ApbAddrW-1:0]          apb_paddr_i,
+    input  logic        [ApbDataW-1:0]          apb_pwdata_i,
+    input  logic        [ApbDataW/8-1:0]        apb_pstrb_i,
+    output logic                                apb_pready_o,
+    output logic        [ApbDataW-1:0]          apb_prdata_o,
+    output logic                                apb_pslverr_o,
+    output logic                                irq_o
+);
+
+  // configuration checks
+  `NHN_STATIC_ASSERT(g_reserve_check, EvictReserve + NumClasses * ClassReserveDefault < NumTrackers,
+                     "eviction reserve plus class reservations must be below the tracker count")
+  `NHN_STATIC_ASSERT(g_arid_check, NumTrackers <= (1 << AxiIdW), "the tracker index must fit ARID")
+  `NHN_STATIC_ASSERT(g_awid_check, NumWriteTrack <= (1 << AxiIdW), "the write-tracking index must fit AWID")
+  `NHN_STATIC_ASSERT(g_rows_check, SfRows <= 2048, "a bank row must fit one SF macro")
+
+  // control until the register unit exists: every agent connected, default reservations
+  agent_mask_t                        connected;
+  logic        [NumClasses-1:0][TrkW:0] class_reserve;
+  logic        [NumClasses-1:0][7:0]  aging_threshold;
+
+  assign connected = '1;
+  for (genvar class_idx = 0; class_idx < NumClasses; class_idx++) begin : g_class_cfg
+    assign class_reserve[class_idx] = (TrkW + 1)'(ClassReserveDefault);
+    assign aging_threshold[class_idx] = 8'd64;
+  end
+
+  // ingress to pipeline
+  logic                  new_valid;
+  req_t                  new_req;
+  logic [ReqSlotW-1:0]   new_slot;
+  logic                  new_needs_trk;
+  logic                  new_ready;
+  logic                  evict_done;
+  src_t                  evict_done_src;
+  logic [ReqSlotW-1:0]   evict_done_slot;
+  logic                  evict_bounce;
+  logic                  evict_comp_valid;
+  rspo_req_t             evict_comp;
+  agent_mask_t           evict_comp_sent;
+
+  // tracker view and events
+  logic                           init_done;
+  trk_mask_t                      trk_busy;
+  line_t     [NumTrackers-1:0]    trk_line;
+  trk_mask_t                      trk_way_valid;
+  way_t      [NumTrackers-1:0]    trk_way;
+  trk_mask_t                      trk_has_succ;
+  trk_mask_t                      trk_free;
+  trk_route_t [NumTrackers-1:0]   trk_route;
+  logic [TrkW:0]                  trk_free_count;
+  logic [NumClasses-1:0][TrkW:0]  trk_class_count;
+  logic [TrkW:0]                  trk_evict_count;
+
+  logic       reent_valid;
+  trk_t       reent_trk;
+  pipe_kind_e reent_kind;
+  req_t       reent_req;
+  logic       reent_ready;
+  logic       alloc_valid;
+  trk_t       alloc_trk;
+  req_t       alloc_req;
+  logic       act_valid;
+  pipe_act_t  act;
+  logic       pipe_pass;
+
+  // memory reads and writes
+  logic    p4_ar_valid;
+  trk_t    p4_ar_trk;
+  logic    trk_ar_valid;
+  trk_t    trk_ar_trk;
+  logic    trk_ar_ready;
+  logic    wr_valid;
+  wr_req_t wr_req;
+  logic    wr_ready;
+  logic    wbuf_rd;
+  dbuf_t   wbuf_rd_idx;
+  logic    wbuf_rd_beat;
+  beat_t   wbuf_rd_data;
+  logic    wbuf_release;
+  dbuf_t   wbuf_release_idx;
+  logic [WtW:0] wt_count;
+
+  // snoops
+  logic                           p4_snp_valid;
+  snp_req_t                       p4_snp;
+  logic                           trk_snp_valid;
+  snp_req_t                       trk_snp;
+  logic                           trk_snp_ready;
+  trk_mask_t                      snp_done;
+  snp_sum_t  [NumTrackers-1:0]    snp_sum;
+  agent_mask_t                    snp_owed;
+  logic      [RspLanes-1:0]       snp_rsp_valid;
+  logic      [RspLanes-1:0]       ack_valid;
+  rsp_lane_t [RspLanes-1:0]       rsp_lane;
+
+  // responses
+  logic      trk_rsp_valid;
+  rspo_req_t trk_rsp;
+  logic      trk_rsp_ready;
+
+  // data
+  trk_mask_t dat_done;
+  trk_mask_t dat_write;
+  trk_mask_t rd_done;
+  trk_mask_t rd_err;
+  logic      dbuf_avail;
+  dbuf_t     dbuf_next;
+  logic      p4_dbuf_alloc;
+  logic      trk_dbuf_req;
+  logic      trk_dbuf_gnt;
+  dbuf_t     trk_dbuf_idx;
+  logic      trk_dbuf_release;
+  dbuf_t     trk_dbuf_release_idx;
+  logic [DbufW:0] dbuf_count;
+
+  // errors
+  logic ingress_err_valid;
+  err_t ingress_err;
+  logic trk_err_valid;
+  err_t trk_err;
+  logic snp_err_valid;
+  err_t snp_err;
+  logic rsp_in_err_valid;
+  err_t rsp_in_err;
+  logic data_err_valid;
+  err_t data_err;
+  logic mem_err_valid;
+  err_t mem_err;
+
+  nhn_ingress u_ingress (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .init_done_i      (init_done),
+      .connected_i      (connected),
+      .req_valid_i      (req_valid_i),
+      .req_flit_i       (req_flit_i),
+      .req_credit_o     (req_credit_o),
+      .io_req_valid_i   (1'b0),
+      .io_req_i         ('0),
+      .io_req_credit_o  (),
+      .new_valid_o      (new_valid),
+      .new_req_o        (new_req),
+      .new_slot_o       (new_slot),
+      .new_needs_trk_o  (new_needs_trk),
+      .new_ready_i      (new_ready),
+      .evict_done_i     (evict_done),
+      .evict_done_src_i (evict_done_src),
+      .evict_done_slot_i(evict_done_slot),
+      .evict_bounce_i   (evict_bounce),
+      .evict_comp_sent_i(evict_comp_sent),
+      .trk_free_count_i (trk_free_count),
+      .trk_class_count_i(trk_class_count),
+      .trk_evict_count_i(trk_evict_count),
+      .class_reserve_i  (class_reserve),
+      .aging_threshold_i(aging_threshold),
+      .err_valid_o      (ingress_err_valid),
+      .err_o            (ingress_err)
+  );
+
+  nhn_req_pipe u_req_pipe (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_o       (init_done),
+      .connected_i       (connected),
+      .new_valid_i       (new_valid),
+      .new_req_i         (new_req),
+      .new_slot_i        (new_slot),
+      .new_needs_trk_i   (new_needs_trk),
+      .new_ready_o       (new_ready),
+      .reent_valid_i     (reent_valid),
+      .reent_trk_i       (reent_trk),
+      .reent_kind_i      (reent_kind),
+      .reent_req_i       (reent_req),
+      .reent_ready_o     (reent_ready),
+      .trk_busy_i        (trk_busy),
+      .alloc_valid_o     (alloc_valid),
+      .alloc_trk_o       (alloc_trk),
+      .alloc_req_o       (alloc_req),
+      .trk_line_i        (trk_line),
+      .trk_way_valid_i   (trk_way_valid),
+      .trk_way_i         (trk_way),
+      .trk_has_succ_i    (trk_has_succ),
+      .trk_free_i        (trk_free),
+      .dbuf_avail_i      (dbuf_avail),
+      .dbuf_next_i       (dbuf_next),
+      .dbuf_alloc_o      (p4_dbuf_alloc),
+      .act_valid_o       (act_valid),
+      .act_o             (act),
+      .ar_valid_o        (p4_ar_valid),
+      .ar_trk_o          (p4_ar_trk),
+      .snp_valid_o       (p4_snp_valid),
+      .snp_o             (p4_snp),
+      .evict_comp_valid_o(evict_comp_valid),
+      .evict_comp_o      (evict_comp),
+      .evict_done_o      (evict_done),
+      .evict_done_src_o  (evict_done_src),
+      .evict_done_slot_o (evict_done_slot),
+      .evict_bounce_o    (evict_bounce),
+      .pass_o            (pipe_pass)
+  );
+
+  nhn_trackers u_trackers (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .alloc_valid_i     (alloc_valid),
+      .alloc_trk_i       (alloc_trk),
+      .alloc_req_i       (alloc_req),
+      .act_valid_i       (act_valid),
+      .act_i             (act),
+      .trk_busy_o        (trk_busy),
+      .trk_line_o        (trk_line),
+      .trk_way_valid_o   (trk_way_valid),
+      .trk_way_o         (trk_way),
+      .trk_has_succ_o    (trk_has_succ),
+      .trk_free_o        (trk_free),
+      .trk_route_o       (trk_route),
+      .free_count_o      (trk_free_count),
+      .class_count_o     (trk_class_count),
+      .evict_count_o     (trk_evict_count),
+      .reent_valid_o     (reent_valid),
+      .reent_trk_o       (reent_trk),
+      .reent_kind_o      (reent_kind),
+      .reent_req_o       (reent_req),
+      .reent_ready_i     (reent_ready),
+      .ar_valid_o        (trk_ar_valid),
+      .ar_trk_o          (trk_ar_trk),
+      .ar_ready_i        (trk_ar_ready),
+      .wr_valid_o        (wr_valid),
+      .wr_o              (wr_req),
+      .wr_ready_i        (wr_ready),
+      .snp_valid_o       (trk_snp_valid),
+      .snp_o             (trk_snp),
+      .snp_ready_i       (trk_snp_ready),
+      .rsp_valid_o       (trk_rsp_valid),
+      .rsp_o             (trk_rsp),
+      .rsp_ready_i       (trk_rsp_ready),
+      .dbuf_req_o        (trk_dbuf_req),
+      .dbuf_gnt_i        (trk_dbuf_gnt),
+      .dbuf_idx_i        (trk_dbuf_idx),
+      .dbuf_release_o    (trk_dbuf_release),
+      .dbuf_release_idx_o(trk_dbuf_release_idx),
+      .snp_done_i        (snp_done),
+      .snp_sum_i         (snp_sum),
+      .ack_valid_i       (ack_valid),
+      .ack_lane_i        (rsp_lane),
+      .dat_done_i        (dat_done),
+      .dat_write_i       (dat_write),
+      .rd_done_i         (rd_done),
+      .rd_err_i          (rd_err),
+      .err_valid_o       (trk_err_valid),
+      .err_o             (trk_err)
+  );
+
+  nhn_snoop u_snoop (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_i    (init_done),
+      .connected_i    (connected),
+      .p4_snp_valid_i (p4_snp_valid),
+      .p4_snp_i       (p4_snp),
+      .trk_snp_valid_i(trk_snp_valid),
+      .trk_snp_i      (trk_snp),
+      .trk_snp_ready_o(trk_snp_ready),
+      .snp_valid_o    (snp_valid_o),
+      .snp_flit_o     (snp_flit_o),
+      .snp_credit_i   (snp_credit_i),
+      .rsp_valid_i    (snp_rsp_valid),
+      .rsp_lane_i     (rsp_lane),
+      .snp_done_o     (snp_done),
+      .snp_sum_o      (snp_sum),
+      .snp_owed_o     (snp_owed),
+      .err_valid_o    (snp_err_valid),
+      .err_o          (snp_err)
+  );
+
+  nhn_rsp_in u_rsp_in (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_i    (init_done),
+      .connected_i    (connected),
+      .rspi_valid_i   (rspi_valid_i),
+      .rspi_flit_i    (rspi_flit_i),
+      .rspi_credit_o  (rspi_credit_o),
+      .snp_rsp_valid_o(snp_rsp_valid),
+      .ack_valid_o    (ack_valid),
+      .lane_o         (rsp_lane),
+      .err_valid_o    (rsp_in_err_valid),
+      .err_o          (rsp_in_err)
+  );
+
+  nhn_rsp_out u_rsp_out (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_i       (init_done),
+      .connected_i       (connected),
+      .trk_rsp_valid_i   (trk_rsp_valid),
+      .trk_rsp_i         (trk_rsp),
+      .trk_rsp_ready_o   (trk_rsp_ready),
+      .evict_comp_valid_i(evict_comp_valid),
+      .evict_comp_i      (evict_comp),
+      .evict_comp_sent_o (evict_comp_sent),
+      .rspo_valid_o      (rspo_valid_o),
+      .rspo_flit_o       (rspo_flit_o),
+      .rspo_credit_i     (rspo_credit_i)
+  );
+
+  nhn_data_path u_data_path (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .init_done_i           (init_done),
+      .connected_i           (connected),
+      .dati_valid_i          (dati_valid_i),
+      .dati_flit_i           (dati_flit_i),
+      .dati_credit_o         (dati_credit_o),
+      .dato_valid_o          (dato_valid_o),
+      .dato_flit_o           (dato_flit_o),
+      .dato_credit_i         (dato_credit_i),
+      .m_axi_rvalid_i        (m_axi_rvalid_i),
+      .m_axi_rready_o        (m_axi_rready_o),
+      .m_axi_rid_i           (m_axi_rid_i),
+      .m_axi_rdata_i         (m_axi_rdata_i),
+      .m_axi_rresp_i         (m_axi_rresp_i),
+      .m_axi_rlast_i         (m_axi_rlast_i),
+      .trk_busy_i            (trk_busy),
+      .trk_route_i           (trk_route),
+      .dat_done_o            (dat_done),
+      .dat_write_o           (dat_write),
+      .rd_done_o             (rd_done),
+      .rd_err_o              (rd_err),
+      .dbuf_avail_o          (dbuf_avail),
+      .dbuf_next_o           (dbuf_next),
+      .p4_dbuf_alloc_i       (p4_dbuf_alloc),
+      .trk_dbuf_req_i        (trk_dbuf_req),
+      .trk_dbuf_gnt_o        (trk_dbuf_gnt),
+      .trk_dbuf_idx_o        (trk_dbuf_idx),
+      .trk_dbuf_release_i    (trk_dbuf_release),
+      .trk_dbuf_release_idx_i(trk_dbuf_release_idx),
+      .wbuf_rd_i             (wbuf_rd),
+      .wbuf_rd_idx_i         (wbuf_rd_idx),
+      .wbuf_rd_beat_i        (wbuf_rd_beat),
+      .wbuf_rd_data_o        (wbuf_rd_data),
+      .wbuf_release_i        (wbuf_release),
+      .wbuf_release_idx_i    (wbuf_release_idx),
+      .dbuf_count_o          (dbuf_count),
+      .err_valid_o           (data_err_valid),
+      .err_o                 (data_err)
+  );
+
+  nhn_mem_port u_mem_port (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .trk_line_i        (trk_line),
+      .p4_ar_valid_i     (p4_ar_valid),
+      .p4_ar_trk_i       (p4_ar_trk),
+      .trk_ar_valid_i    (trk_ar_valid),
+      .trk_ar_trk_i      (trk_ar_trk),
+      .trk_ar_ready_o    (trk_ar_ready),
+      .wr_valid_i        (wr_valid),
+      .wr_i              (wr_req),
+      .wr_ready_o        (wr_ready),
+      .wbuf_rd_o         (wbuf_rd),
+      .wbuf_rd_idx_o     (wbuf_rd_idx),
+      .wbuf_rd_beat_o    (wbuf_rd_beat),
+      .wbuf_rd_data_i    (wbuf_rd_data),
+      .wbuf_release_o    (wbuf_release),
+      .wbuf_release_idx_o(wbuf_release_idx),
+      .m_axi_arvalid_o   (m_axi_arvalid_o),
+      .m_axi_arready_i   (m_axi_arready_i),
+      .m_axi_arid_o      (m_axi_arid_o),
+      .m_axi_araddr_o    (m_axi_araddr_o),
+      .m_axi_arlen_o     (m_axi_arlen_o),
+      .m_axi_arsize_o    (m_axi_arsize_o),
+      .m_axi_arburst_o   (m_axi_arburst_o),
+      .m_axi_awvalid_o   (m_axi_awvalid_o),
+      .m_axi_awready_i   (m_axi_awready_i),
+      .m_axi_awid_o      (m_axi_awid_o),
+      .m_axi_awaddr_o    (m_axi_awaddr_o),
+      .m_axi_awlen_o     (m_axi_awlen_o),
+      .m_axi_awsize_o    (m_axi_awsize_o),
+      .m_axi_awburst_o   (m_axi_awburst_o),
+      .m_axi_wvalid_o    (m_axi_wvalid_o),
+      .m_axi_wready_i    (m_axi_wready_i),
+      .m_axi_wdata_o     (m_axi_wdata_o),
+      .m_axi_wstrb_o     (m_axi_wstrb_o),
+      .m_axi_wlast_o     (m_axi_wlast_o),
+      .m_axi_bvalid_i    (m_axi_bvalid_i),
+      .m_axi_bready_o    (m_axi_bready_o),
+      .m_axi_bid_i       (m_axi_bid_i),
+      .m_axi_bresp_i     (m_axi_bresp_i),
+      .wt_count_o        (wt_count),
+      .err_valid_o       (mem_err_valid),
+      .err_o             (mem_err)
+  );
+
+  // I/O port not yet built: nothing is accepted and nothing is returned
+  assign s_axi_awready_o = 1'b0;
+  assign s_axi_wready_o  = 1'b0;
+  assign s_axi_bvalid_o  = 1'b0;
+  assign s_axi_bid_o     = '0;
+  assign s_axi_bresp_o   = 2'b00;
+  assign s_axi_arready_o = 1'b0;
+  assign s_axi_rvalid_o  = 1'b0;
+  assign s_axi_rid_o     = '0;
+  assign s_axi_rdata_o   = '0;
+  assign s_axi_rresp_o   = 2'b00;
+  assign s_axi_rlast_o   = 1'b0;
+
+  // register unit not yet built: every access completes at once with an error
+  assign apb_pready_o  = 1'b1;
+  assign apb_prdata_o  = '0;
+  assign apb_pslverr_o = apb_psel_i;
+  assign irq_o         = 1'b0;
+
+endmodule
