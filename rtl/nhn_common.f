@@ -1,6 +1,8 @@
 rtl/pkg/nhn_pkg.sv
 rtl/ram/nhn_ram_sp.sv
 rtl/ram/nhn_ram_2p.sv
+rtl/core/nhn_rr_arb.sv
+rtl/core/nhn_fifo.sv
 rtl/core/nhn_ingress.sv
 rtl/core/nhn_sf_decide.sv
 rtl/core/nhn_req_pipe.sv
