@@ -378,9 +378,20 @@ package nhn_pkg;
   localparam logic [31:0] SetMask = SfSets - 1;
   localparam logic [31:0] BankMask = SfBanks - 1;
 
+  // field extractors read part of their argument by design
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic set_t line_set(line_t line);
     return set_t'(line[SetW-1:0] & SetMask[SetW-1:0]);
   endfunction
+
+  function automatic line_t addr_line(addr_t addr);
+    return addr[AddrW-1:LineOffW];
+  endfunction
+
+  function automatic sf_entry_t word_entry(sf_word_t word);
+    return sf_entry_t'(word[EntryW-1:0]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic tag_t line_tag(line_t line);
     return tag_t'(line >> SetIdxBits);
@@ -400,10 +411,6 @@ package nhn_pkg;
     return RowW'(set >> BankBits);
   endfunction
 
-  function automatic line_t addr_line(addr_t addr);
-    return addr[AddrW-1:LineOffW];
-  endfunction
-
   function automatic logic is_atomic(req_op_e op);
     return op inside {REQ_ATOMIC_ADD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE, REQ_ATOMIC_SMAX,
                       REQ_ATOMIC_SMIN, REQ_ATOMIC_UMAX, REQ_ATOMIC_UMIN};
@@ -415,10 +422,6 @@ package nhn_pkg;
 
   function automatic logic is_agent_op(req_op_e op);
     return (op <= REQ_MAKE_INVALID) || is_atomic(op);
-  endfunction
-
-  function automatic sf_entry_t word_entry(sf_word_t word);
-    return sf_entry_t'(word[EntryW-1:0]);
   endfunction
 
   function automatic sf_word_t entry_word(sf_entry_t entry, logic plru_node);

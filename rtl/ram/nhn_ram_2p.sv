@@ -15,11 +15,11 @@ module nhn_ram_2p #(
     input  logic [Width-1:0] wdata_i
 );
 
-  localparam int unsigned RegfileW = 46;
-  localparam int unsigned Columns = (Width + RegfileW - 1) / RegfileW;
-
 `ifdef NHN_ASAP7_MACROS
   if (Depth == 32 && Depth * Width > 4096) begin : g_macro
+    localparam int unsigned RegfileW = 46;
+    localparam int unsigned Columns = (Width + RegfileW - 1) / RegfileW;
+
     logic [Columns*RegfileW-1:0] wdata_wide;
     logic [Columns*RegfileW-1:0] rdata_wide;
 
