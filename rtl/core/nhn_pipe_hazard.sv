@@ -1,0 +1,106 @@
+`include "nhn_assert.svh"
+
+module nhn_pipe_hazard
+  import nhn_cfg_pkg::*;
+  import nhn_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // pass in P1
+    input  logic                        p1_valid_i,
+    input  line_t                       p1_line_i,
+    input  logic                        p1_has_trk_i,
+    input  trk_t                        p1_trk_i,
+    input  logic                        p1_may_chain_i,
+    // live trackers
+    input  trk_mask_t                   trk_busy_i,
+    input  line_t     [NumTrackers-1:0] trk_line_i,
+    input  trk_mask_t                   trk_way_valid_i,
+    input  way_t      [NumTrackers-1:0] trk_way_i,
+    input  trk_mask_t                   trk_has_succ_i,
+    input  trk_mask_t                   trk_free_i,
+    // result for the pass in P3
+    output logic                        p3_chain_o,
+    output trk_t                        p3_pred_o,
+    output way_mask_t                   p3_pinned_o
+);
+
+  trk_mask_t own;
+  trk_mask_t same_line;
+  trk_mask_t same_set;
+  set_t      p1_set;
+
+  trk_mask_t p2_chain_q;
+  trk_mask_t p2_pin_q;
+  trk_mask_t p2_chain;
+  trk_mask_t p2_pin;
+  trk_t      p2_pred;
+  way_mask_t p2_pinned;
+
+  trk_mask_t p3_chain_q;
+  trk_t      p3_pred_q;
+  way_mask_t p3_pinned_q;
+
+  // P1 compare
+  assign own = p1_has_trk_i ? trk_mask_t'(1) << p1_trk_i : '0;
+  assign p1_set = line_set(p1_line_i);
+
+  always_comb begin
+    for (int trk = 0; trk < NumTrackers; trk++) begin
+      same_line[trk] = trk_busy_i[trk] && (trk_line_i[trk] == p1_line_i);
+      same_set[trk]  = trk_busy_i[trk] && (line_set(trk_line_i[trk]) == p1_set);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_chain_q <= '0;
+      p2_pin_q   <= '0;
+    end else if (p1_valid_i) begin
+      p2_chain_q <= p1_may_chain_i ? (same_line & ~trk_has_succ_i & ~own & ~trk_free_i) : '0;
+      p2_pin_q   <= same_set & ~own & ~trk_free_i;
+    end else begin
+      p2_chain_q <= '0;
+      p2_pin_q   <= '0;
+    end
+  end
+
+  // P2 chain tail and pinned ways
+  assign p2_chain = p2_chain_q & ~trk_free_i;
+  assign p2_pin   = p2_pin_q & ~trk_free_i & trk_way_valid_i;
+
+  always_comb begin
+    p2_pred   = '0;
+    p2_pinned = '0;
+    for (int trk = 0; trk < NumTrackers; trk++) begin
+      if (p2_chain[trk]) begin
+        p2_pred = p2_pred | trk_t'(trk);
+      end
+      if (p2_pin[trk]) begin
+        p2_pinned = p2_pinned | (way_mask_t'(1) << trk_way_i[trk]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p3_chain_q  <= '0;
+      p3_pred_q   <= '0;
+      p3_pinned_q <= '0;
+    end else begin
+      p3_chain_q  <= p2_chain;
+      p3_pred_q   <= p2_pred;
+      p3_pinned_q <= p2_pinned;
+    end
+  end
+
+  // a tail that frees in P3 no longer chains: its last write is already in the set
+  assign p3_chain_o  = |(p3_chain_q & ~trk_free_i);
+  assign p3_pred_o   = p3_pred_q;
+  assign p3_pinned_o = p3_pinned_q;
+
+  // checks
+  `NHN_ASSERT_ONEHOT0(a_hazard_one_tail, p2_chain_q)
+  `NHN_ASSERT_NEVER(a_hazard_tail_idle, |(p3_chain_q & ~trk_busy_i & ~trk_free_i))
+
+endmodule
