@@ -4,40 +4,489 @@ module nhn_ingress
   import nhn_cfg_pkg::*;
   import nhn_pkg::*;
 (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  init_done_i,
-    input  agent_mask_t                           connected_i,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 init_done_i,
+    input  agent_mask_t                          connected_i,
     // REQ channel
-    input  agent_mask_t                           req_valid_i,
-    input  req_flit_t   [NumAgents-1:0]           req_flit_i,
-    output agent_mask_t                           req_credit_o,
+    input  agent_mask_t                          req_valid_i,
+    input  req_flit_t   [ NumAgents-1:0]         req_flit_i,
+    output agent_mask_t                          req_credit_o,
     // line operations from the I/O port
-    input  logic                                  io_req_valid_i,
-    input  req_t                                  io_req_i,
-    output logic                                  io_req_credit_o,
+    input  logic                                 io_req_valid_i,
+    input  req_t                                 io_req_i,
+    output logic                                 io_req_credit_o,
     // to the pipeline
-    output logic                                  new_valid_o,
-    output req_t                                  new_req_o,
-    output logic        [ReqSlotW-1:0]            new_slot_o,
-    output logic                                  new_needs_trk_o,
-    input  logic                                  new_ready_i,
+    output logic                                 new_valid_o,
+    output req_t                                 new_req_o,
+    output logic        [  ReqSlotW-1:0]         new_slot_o,
+    output logic                                 new_needs_trk_o,
+    input  logic                                 new_ready_i,
     // outcome of a tracker-less Evict at P4
-    input  logic                                  evict_done_i,
-    input  src_t                                  evict_done_src_i,
-    input  logic        [ReqSlotW-1:0]            evict_done_slot_i,
-    input  logic                                  evict_bounce_i,
-    input  agent_mask_t                           evict_comp_sent_i,
+    input  logic                                 evict_done_i,
+    input  src_t                                 evict_done_src_i,
+    input  logic        [  ReqSlotW-1:0]         evict_done_slot_i,
+    input  logic                                 evict_bounce_i,
+    input  logic                                 evict_comp_valid_i,
+    input  agent_t                               evict_comp_agent_i,
+    input  agent_mask_t                          evict_comp_sent_i,
     // tracker accounting
-    input  logic        [TrkW:0]                  trk_free_count_i,
-    input  logic        [NumClasses-1:0][TrkW:0]  trk_class_count_i,
-    input  logic        [TrkW:0]                  trk_evict_count_i,
+    input  logic        [        TrkW:0]         trk_free_count_i,
+    input  logic        [NumClasses-1:0][TrkW:0] trk_class_count_i,
+    input  logic        [        TrkW:0]         trk_evict_count_i,
     // configuration
-    input  logic        [NumClasses-1:0][TrkW:0]  class_reserve_i,
-    input  logic        [NumClasses-1:0][7:0]     aging_threshold_i,
+    input  logic        [NumClasses-1:0][TrkW:0] class_reserve_i,
+    input  logic        [NumClasses-1:0][   7:0] aging_threshold_i,
     // protocol errors found here
-    output logic                                  err_valid_o,
-    output err_t                                  err_o
+    output logic                                 err_valid_o,
+    output err_t                                 err_o
 );
+
+  localparam int unsigned AgentSlots = NumAgents * ReqCredits;
+  localparam int unsigned NumSlots = AgentSlots + IoReqCredits;
+  localparam int unsigned SlotIdxW = $clog2(NumSlots);
+  localparam int unsigned CountW = TrkW + 4;
+  localparam int unsigned AgeW = 8;
+
+  typedef logic [NumSlots-1:0] slot_mask_t;
+  typedef logic [SlotIdxW-1:0] slot_idx_t;
+  typedef logic [CreditW-1:0] credit_t;
+  typedef logic [CountW-1:0] count_t;
+
+  // request slots
+  slot_mask_t                              slot_valid_q;
+  slot_mask_t                              slot_valid_d;
+  slot_mask_t                              slot_wait_q;
+  slot_mask_t                              slot_wait_d;
+  req_t       [NumSlots-1:0]               slot_req_q;
+  slot_mask_t                              slot_arrive;
+  req_t       [NumSlots-1:0]               slot_req;
+  logic       [NumSlots-1:0][ReqSlotW-1:0] slot_local;
+  slot_mask_t                              slot_needs_trk;
+  slot_mask_t                              slot_offered;
+  slot_mask_t                              slot_evict_done;
+
+  // offer register toward P0
+  logic                                    offer_valid_q;
+  slot_idx_t                               offer_slot_q;
+  req_t                                    offer_req_q;
+  logic                                    offer_needs_trk_q;
+  logic                                    offer_fire;
+  logic                                    offer_take;
+  logic                                    keep_offer;
+  logic                                    load_offer;
+  logic       [    ClassW:0]               sel_rank;
+  logic       [    ClassW:0]               offer_rank;
+
+  assign offer_fire = offer_valid_q && new_ready_i;
+  assign offer_take = offer_valid_q && offer_needs_trk_q;
+
+  // arrivals from the agents
+  agent_mask_t                 agent_accept;
+  agent_mask_t                 agent_consume;
+  req_t        [NumAgents-1:0] agent_req;
+  err_kind_e   [NumAgents-1:0] agent_err;
+  credit_t     [NumAgents-1:0] given_q;
+  credit_t     [NumAgents-1:0] pending_q;
+  agent_mask_t                 credit_q;
+
+  for (genvar agent = 0; agent < NumAgents; agent++) begin : g_agent_in
+    req_flit_t flit;
+    logic      bad_opcode;
+    logic      misaligned;
+
+    assign flit                     = req_flit_i[agent];
+    assign bad_opcode               = !is_agent_op(flit.opcode);
+    assign misaligned               = is_atomic(flit.opcode) && (flit.addr[2:0] != '0);
+
+    assign agent_req[agent].opcode  = flit.opcode;
+    assign agent_req[agent].addr    = flit.addr;
+    assign agent_req[agent].src     = src_t'(agent);
+    assign agent_req[agent].txn_id  = flit.txn_id;
+    assign agent_req[agent].qos     = flit.qos;
+    assign agent_req[agent].granted = flit.granted;
+
+    always_comb begin
+      agent_err[agent] = ERR_NONE;
+      if (!req_valid_i[agent]) begin
+        agent_err[agent] = ERR_NONE;
+      end else if (!connected_i[agent]) begin
+        agent_err[agent] = ERR_DISCONNECTED;
+      end else if (given_q[agent] == '0) begin
+        agent_err[agent] = ERR_NO_CREDIT;
+      end else if (bad_opcode) begin
+        agent_err[agent] = ERR_BAD_OPCODE;
+      end else if (misaligned) begin
+        agent_err[agent] = ERR_MISALIGNED;
+      end
+    end
+
+    // a flit with a credit uses it even when it is refused, so the slot stays free
+    assign agent_consume[agent] = req_valid_i[agent] && connected_i[agent] && (given_q[agent] != '0);
+    assign agent_accept[agent] = agent_consume[agent] && !bad_opcode && !misaligned;
+  end
+
+  // arrivals from the I/O port
+  logic      io_consume;
+  logic      io_accept;
+  err_kind_e io_err;
+  credit_t   io_given_q;
+  logic      io_credit_q;
+
+  assign io_consume = io_req_valid_i && (io_given_q != '0);
+  assign io_accept  = io_consume && is_io_op(io_req_i.opcode);
+
+  always_comb begin
+    io_err = ERR_NONE;
+    if (io_req_valid_i && (io_given_q == '0)) begin
+      io_err = ERR_NO_CREDIT;
+    end else if (io_req_valid_i && !is_io_op(io_req_i.opcode)) begin
+      io_err = ERR_BAD_OPCODE;
+    end
+  end
+
+  // slot map: the agents' buffers first, then the I/O port
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
+    localparam bit IsIo = (slot >= AgentSlots);
+    localparam int unsigned Source = IsIo ? NumAgents : slot / ReqCredits;
+    localparam int unsigned Local = IsIo ? slot - AgentSlots : slot % ReqCredits;
+    localparam int unsigned Width = IsIo ? IoReqCredits : ReqCredits;
+    localparam int unsigned Base = IsIo ? AgentSlots : Source * ReqCredits;
+
+    logic [Width-1:0] free;
+    logic [Width-1:0] first_free;
+    logic             accept;
+
+    assign free       = ~slot_valid_q[Base+:Width];
+    assign first_free = free & ~(free - Width'(1));
+    if (IsIo) begin : g_io
+      assign accept = io_accept;
+    end else begin : g_agent
+      assign accept = agent_accept[Source];
+    end
+    assign slot_arrive[slot] = accept && first_free[Local];
+
+    assign slot_local[slot]  = ReqSlotW'(Local);
+    if (IsIo) begin : g_io_req
+      assign slot_req[slot] = slot_arrive[slot] ? io_req_i : slot_req_q[slot];
+    end else begin : g_agent_req
+      assign slot_req[slot] = slot_arrive[slot] ? agent_req[Source] : slot_req_q[slot];
+    end
+    assign slot_needs_trk[slot] = IsIo || (slot_req[slot].opcode != REQ_EVICT);
+    assign slot_offered[slot] = offer_valid_q && (offer_slot_q == SlotIdxW'(slot));
+    assign slot_evict_done[slot] = evict_done_i && (evict_done_src_i == src_t'(Source))
+        && (evict_done_slot_i == ReqSlotW'(Local));
+  end
+
+  // admission: the eviction reserve is hard, class reservations bind only under demand
+  logic   [NumClasses-1:0] demand;
+  count_t                  evict_need;
+  count_t [NumClasses-1:0] class_held;
+  count_t [NumClasses-1:0] shortfall;
+  count_t                  short_total;
+  logic   [NumClasses-1:0] class_ok;
+
+  always_comb begin
+    demand = '0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if ((slot_valid_q[slot] || slot_arrive[slot]) && slot_needs_trk[slot]) begin
+        demand[slot_req[slot].qos] = 1'b1;
+      end
+    end
+  end
+
+  assign evict_need = (trk_evict_count_i >= (TrkW + 1)'(EvictReserve)) ? '0 :
+      count_t'(EvictReserve) - count_t'(trk_evict_count_i);
+
+  always_comb begin
+    short_total = '0;
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      class_held[cls] = count_t'(trk_class_count_i[cls])
+          + count_t'(offer_take && (offer_req_q.qos == class_t'(cls)));
+      shortfall[cls] = '0;
+      if (demand[cls] && (class_held[cls] < count_t'(class_reserve_i[cls]))) begin
+        shortfall[cls] = count_t'(class_reserve_i[cls]) - class_held[cls];
+      end
+      short_total = short_total + shortfall[cls];
+    end
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      class_ok[cls] = count_t'(trk_free_count_i)
+          > (evict_need + short_total - shortfall[cls] + count_t'(offer_take));
+    end
+  end
+
+  // candidates by class
+  slot_mask_t                  candidate;
+  slot_mask_t [NumClasses-1:0] class_candidate;
+  logic       [NumClasses-1:0] class_has;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      candidate[slot] = ((slot_valid_q[slot] && !slot_wait_q[slot] && !slot_offered[slot])
+          || slot_arrive[slot]) && (!slot_needs_trk[slot] || class_ok[slot_req[slot].qos]);
+    end
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        class_candidate[cls][slot] = candidate[slot] && (slot_req[slot].qos == class_t'(cls));
+      end
+      class_has[cls] = (class_candidate[cls] != '0);
+    end
+  end
+
+  // class order: promoted classes first, then the highest class
+  logic   [NumClasses-1:0][AgeW-1:0] age_q;
+  logic   [NumClasses-1:0]           waiting;
+  logic   [NumClasses-1:0]           promoted;
+  logic                              sel_valid;
+  class_t                            sel_class;
+
+  always_comb begin
+    waiting = '0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (slot_valid_q[slot] && !slot_wait_q[slot]) begin
+        waiting[slot_req_q[slot].qos] = 1'b1;
+      end
+    end
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      promoted[cls] = waiting[cls] && (age_q[cls] >= aging_threshold_i[cls]);
+    end
+  end
+
+  always_comb begin
+    sel_valid = (class_has != '0);
+    sel_class = '0;
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      if (class_has[cls]) begin
+        sel_class = class_t'(cls);
+      end
+    end
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      if (class_has[cls] && promoted[cls]) begin
+        sel_class = class_t'(cls);
+      end
+    end
+  end
+
+  // round robin inside each class
+  slot_mask_t [NumClasses-1:0] class_gnt;
+  slot_idx_t  [NumClasses-1:0] class_idx;
+  logic       [NumClasses-1:0] class_gnt_valid;
+  slot_idx_t                   sel_slot;
+
+  for (genvar cls = 0; cls < NumClasses; cls++) begin : g_class_arb
+    nhn_rr_arb #(
+        .Width(NumSlots)
+    ) u_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (class_candidate[cls]),
+        .advance_i(load_offer && (sel_class == class_t'(cls))),
+        .gnt_o    (class_gnt[cls]),
+        .idx_o    (class_idx[cls]),
+        .valid_o  (class_gnt_valid[cls])
+    );
+  end
+
+  assign sel_slot = class_idx[sel_class];
+
+  // slot state
+  always_comb begin
+    slot_valid_d = slot_valid_q | slot_arrive;
+    slot_wait_d  = slot_wait_q;
+    if (offer_fire && offer_needs_trk_q) begin
+      slot_valid_d[offer_slot_q] = 1'b0;
+    end else if (offer_fire) begin
+      slot_wait_d[offer_slot_q] = 1'b1;
+    end
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (slot_evict_done[slot]) begin
+        slot_wait_d[slot] = 1'b0;
+        if (!evict_bounce_i) begin
+          slot_valid_d[slot] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+      slot_wait_q  <= '0;
+    end else begin
+      slot_valid_q <= slot_valid_d;
+      slot_wait_q  <= slot_wait_d;
+    end
+  end
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot_store
+    always_ff @(posedge clk_i) begin
+      if (slot_arrive[slot]) begin
+        slot_req_q[slot] <= slot_req[slot];
+      end
+    end
+  end
+
+  // offer: a refused offer stays unless the new choice ranks above it
+  assign sel_rank   = {promoted[sel_class], sel_class};
+  assign offer_rank = {promoted[offer_req_q.qos], offer_req_q.qos};
+  assign keep_offer = offer_valid_q && !new_ready_i && (!sel_valid || (offer_rank > sel_rank));
+  assign load_offer = sel_valid && !keep_offer;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q     <= 1'b0;
+      offer_slot_q      <= '0;
+      offer_req_q       <= '0;
+      offer_needs_trk_q <= 1'b0;
+    end else if (load_offer) begin
+      offer_valid_q     <= 1'b1;
+      offer_slot_q      <= sel_slot;
+      offer_req_q       <= slot_req[sel_slot];
+      offer_needs_trk_q <= slot_needs_trk[sel_slot];
+    end else if (!keep_offer) begin
+      offer_valid_q <= 1'b0;
+    end
+  end
+
+  assign new_valid_o     = offer_valid_q;
+  assign new_req_o       = offer_req_q;
+  assign new_slot_o      = slot_local[offer_slot_q];
+  assign new_needs_trk_o = offer_needs_trk_q;
+
+  // aging
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else begin
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        if (!waiting[cls] || (offer_fire && (offer_req_q.qos == class_t'(cls)))) begin
+          age_q[cls] <= '0;
+        end else if (age_q[cls] != '1) begin
+          age_q[cls] <= age_q[cls] + AgeW'(1);
+        end
+      end
+    end
+  end
+
+  // credits: a free slot not yet promised and not held back for an Evict Comp is owed
+  for (genvar agent = 0; agent < NumAgents; agent++) begin : g_agent_credit
+    localparam int unsigned Base = agent * ReqCredits;
+
+    credit_t free_slots;
+    credit_t promised;
+    logic    owed;
+    logic    credit;
+
+    always_comb begin
+      free_slots = '0;
+      for (int unsigned local_slot = 0; local_slot < ReqCredits; local_slot++) begin
+        free_slots = free_slots + credit_t'(!slot_valid_q[Base+local_slot]);
+      end
+    end
+
+    assign promised = given_q[agent] + pending_q[agent];
+    assign owed     = (free_slots > promised);
+    assign credit   = init_done_i && connected_i[agent] && owed;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        given_q[agent]   <= '0;
+        pending_q[agent] <= '0;
+        credit_q[agent]  <= 1'b0;
+      end else begin
+        credit_q[agent] <= credit;
+        if (!connected_i[agent]) begin
+          given_q[agent] <= '0;
+        end else begin
+          given_q[agent] <= given_q[agent] - credit_t'(agent_consume[agent]) + credit_t'(credit);
+        end
+        pending_q[agent] <= pending_q[agent]
+            + credit_t'(evict_comp_valid_i && (evict_comp_agent_i == agent_t'(agent)))
+            - credit_t'(evict_comp_sent_i[agent]);
+      end
+    end
+
+    `NHN_ASSERT(a_ingress_no_overpromise, free_slots >= promised)
+    `NHN_ASSERT(a_ingress_comp_pending, !evict_comp_sent_i[agent] || (pending_q[agent] != '0))
+  end
+
+  credit_t io_free_slots;
+  logic    io_credit;
+
+  always_comb begin
+    io_free_slots = '0;
+    for (int unsigned local_slot = 0; local_slot < IoReqCredits; local_slot++) begin
+      io_free_slots = io_free_slots + credit_t'(!slot_valid_q[AgentSlots+local_slot]);
+    end
+  end
+
+  assign io_credit = init_done_i && (io_free_slots > io_given_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_given_q  <= '0;
+      io_credit_q <= 1'b0;
+    end else begin
+      io_credit_q <= io_credit;
+      io_given_q  <= io_given_q - credit_t'(io_consume) + credit_t'(io_credit);
+    end
+  end
+
+  assign req_credit_o    = credit_q;
+  assign io_req_credit_o = io_credit_q;
+
+  // first error of the cycle, agents before the I/O port
+  logic err_valid_q;
+  err_t err_q;
+  logic err_valid;
+  err_t err;
+
+  always_comb begin
+    err_valid = 1'b0;
+    err       = '0;
+    if (io_err != ERR_NONE) begin
+      err_valid = 1'b1;
+      err.kind  = io_err;
+      err.src   = src_t'(IoSrc);
+      err.addr  = io_req_i.addr;
+    end
+    for (int agent = NumAgents - 1; agent >= 0; agent--) begin
+      if (agent_err[agent] != ERR_NONE) begin
+        err_valid = 1'b1;
+        err.kind  = agent_err[agent];
+        err.src   = src_t'(agent);
+        err.addr  = req_flit_i[agent].addr;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q       <= '0;
+    end else begin
+      err_valid_q <= err_valid;
+      err_q       <= err;
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
+
+  logic unused_arb;
+
+  assign unused_arb = ^{class_gnt, class_gnt_valid, io_req_i.src};
+
+  // checks
+  `NHN_ASSERT(a_ingress_offer_live,
+              !offer_valid_q || (slot_valid_q[offer_slot_q] && !slot_wait_q[offer_slot_q]))
+  `NHN_ASSERT(a_ingress_evict_done_waits, !evict_done_i || ((slot_evict_done & slot_wait_q) != '0))
+  `NHN_ASSERT(a_ingress_arrive_free, (slot_arrive & slot_valid_q) == '0)
+  `NHN_ASSERT(a_ingress_credit_connected, (req_credit_o & ~$past(connected_i)) == '0)
+  `NHN_ASSERT(a_ingress_credit_after_init, !(req_credit_o != '0 || io_req_credit_o) || $past
+              (init_done_i))
+  `NHN_ASSERT(a_ingress_io_credit, io_free_slots >= io_given_q)
+  `NHN_ASSERT(a_ingress_io_source, !io_req_valid_i || (io_req_i.src == src_t'(IoSrc)))
+  `NHN_ASSERT_KNOWN(a_ingress_valid_known, new_valid_o)
 
 endmodule

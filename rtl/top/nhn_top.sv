@@ -250,6 +250,8 @@ module nhn_top
       .evict_done_src_i (evict_done_src),
       .evict_done_slot_i(evict_done_slot),
       .evict_bounce_i   (evict_bounce),
+      .evict_comp_valid_i(evict_comp_valid),
+      .evict_comp_agent_i(evict_comp.agent),
       .evict_comp_sent_i(evict_comp_sent),
       .trk_free_count_i (trk_free_count),
       .trk_class_count_i(trk_class_count),
