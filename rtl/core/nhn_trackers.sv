@@ -3,68 +3,497 @@
 module nhn_trackers
   import nhn_cfg_pkg::*;
   import nhn_pkg::*;
+  import nhn_trk_pkg::*;
 (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // allocation at P0 and decision at P4
-    input  logic                                  alloc_valid_i,
-    input  trk_t                                  alloc_trk_i,
-    input  req_t                                  alloc_req_i,
-    input  logic                                  act_valid_i,
-    input  pipe_act_t                             act_i,
+    input  logic                                 alloc_valid_i,
+    input  trk_t                                 alloc_trk_i,
+    input  req_t                                 alloc_req_i,
+    input  logic                                 act_valid_i,
+    input  pipe_act_t                            act_i,
     // view for the pipeline
-    output trk_mask_t                             trk_busy_o,
-    output line_t       [NumTrackers-1:0]         trk_line_o,
-    output trk_mask_t                             trk_way_valid_o,
-    output way_t        [NumTrackers-1:0]         trk_way_o,
-    output trk_mask_t                             trk_has_succ_o,
-    output trk_mask_t                             trk_free_o,
+    output trk_mask_t                            trk_busy_o,
+    output line_t      [NumTrackers-1:0]         trk_line_o,
+    output trk_mask_t                            trk_way_valid_o,
+    output way_t       [NumTrackers-1:0]         trk_way_o,
+    output trk_mask_t                            trk_has_succ_o,
+    output trk_mask_t                            trk_free_o,
     // view for the data path
-    output trk_route_t  [NumTrackers-1:0]         trk_route_o,
+    output trk_route_t [NumTrackers-1:0]         trk_route_o,
     // accounting for the ingress
-    output logic        [TrkW:0]                  free_count_o,
-    output logic        [NumClasses-1:0][TrkW:0]  class_count_o,
-    output logic        [TrkW:0]                  evict_count_o,
+    output logic       [         TrkW:0]         free_count_o,
+    output logic       [ NumClasses-1:0][TrkW:0] class_count_o,
+    output logic       [         TrkW:0]         evict_count_o,
     // re-entry into P0
-    output logic                                  reent_valid_o,
-    output trk_t                                  reent_trk_o,
-    output pipe_kind_e                            reent_kind_o,
-    output req_t                                  reent_req_o,
-    input  logic                                  reent_ready_i,
+    output logic                                 reent_valid_o,
+    output trk_t                                 reent_trk_o,
+    output pipe_kind_e                           reent_kind_o,
+    output req_t                                 reent_req_o,
+    input  logic                                 reent_ready_i,
     // deferred memory read
-    output logic                                  ar_valid_o,
-    output trk_t                                  ar_trk_o,
-    input  logic                                  ar_ready_i,
+    output logic                                 ar_valid_o,
+    output trk_t                                 ar_trk_o,
+    input  logic                                 ar_ready_i,
     // memory write, which takes a write-tracking entry
-    output logic                                  wr_valid_o,
-    output wr_req_t                               wr_o,
-    input  logic                                  wr_ready_i,
+    output logic                                 wr_valid_o,
+    output wr_req_t                              wr_o,
+    input  logic                                 wr_ready_i,
     // deferred snoop
-    output logic                                  snp_valid_o,
-    output snp_req_t                              snp_o,
-    input  logic                                  snp_ready_i,
+    output logic                                 snp_valid_o,
+    output snp_req_t                             snp_o,
+    input  logic                                 snp_ready_i,
     // responses to agents
-    output logic                                  rsp_valid_o,
-    output rspo_req_t                             rsp_o,
-    input  logic                                  rsp_ready_i,
+    output logic                                 rsp_valid_o,
+    output rspo_req_t                            rsp_o,
+    input  logic                                 rsp_ready_i,
     // deferred data buffer allocation and release
-    output logic                                  dbuf_req_o,
-    input  logic                                  dbuf_gnt_i,
-    input  dbuf_t                                 dbuf_idx_i,
-    output logic                                  dbuf_release_o,
-    output dbuf_t                                 dbuf_release_idx_o,
+    output logic                                 dbuf_req_o,
+    input  logic                                 dbuf_gnt_i,
+    input  dbuf_t                                dbuf_idx_i,
+    output logic                                 dbuf_release_o,
+    output dbuf_t                                dbuf_release_idx_o,
     // events
-    input  trk_mask_t                             snp_done_i,
-    input  snp_sum_t    [NumTrackers-1:0]         snp_sum_i,
-    input  logic        [RspLanes-1:0]            ack_valid_i,
-    input  rsp_lane_t   [RspLanes-1:0]            ack_lane_i,
-    input  trk_mask_t                             dat_done_i,
-    input  trk_mask_t                             dat_write_i,
-    input  trk_mask_t                             rd_done_i,
-    input  trk_mask_t                             rd_err_i,
+    input  trk_mask_t                            snp_done_i,
+    input  snp_sum_t   [NumTrackers-1:0]         snp_sum_i,
+    input  logic       [   RspLanes-1:0]         ack_valid_i,
+    input  rsp_lane_t  [   RspLanes-1:0]         ack_lane_i,
+    input  trk_mask_t                            dat_done_i,
+    input  trk_mask_t                            dat_write_i,
+    input  trk_mask_t                            rd_done_i,
+    input  trk_mask_t                            rd_err_i,
     // protocol errors found here
-    output logic                                  err_valid_o,
-    output err_t                                  err_o
+    output logic                                 err_valid_o,
+    output err_t                                 err_o
 );
+
+
+  `NHN_STATIC_ASSERT(g_count_tree, (NumTrackers > 1) && ((NumTrackers & (NumTrackers - 1)) == 0),
+                     "the tracker count must be a power of two")
+
+  // per-tracker state
+  trk_mask_t                                    busy;
+  trk_mask_t                                    evict;
+  trk_phase_e   [NumTrackers-1:0]               phase;
+  trk_t         [NumTrackers-1:0]               pred;
+  class_t       [NumTrackers-1:0]               qos;
+  src_t         [NumTrackers-1:0]               src;
+  trk_mask_t                                    pin_valid;
+  way_t         [NumTrackers-1:0]               pin_way;
+  trk_mask_t                                    has_succ;
+  trk_mask_t                                    free_pulse;
+  set_hash_t    [NumTrackers-1:0]               set_hash;
+  logic         [NumTrackers-1:0][RspLanes-1:0] ack_take;
+
+  // requests and grants
+  trk_mask_t                                    reent_want;
+  reent_offer_t [NumTrackers-1:0]               reent_offer;
+  trk_mask_t                                    reent_gnt;
+  trk_mask_t                                    ar_want;
+  trk_mask_t                                    ar_gnt;
+  trk_mask_t                                    snp_want;
+  snp_req_t     [NumTrackers-1:0]               snp_offer;
+  trk_mask_t                                    snp_gnt;
+  trk_mask_t                                    rsp_want;
+  rspo_req_t    [NumTrackers-1:0]               rsp_offer;
+  trk_mask_t                                    rsp_gnt;
+  trk_mask_t                                    wr_want;
+  wr_req_t      [NumTrackers-1:0]               wr_offer;
+  trk_mask_t                                    wr_gnt;
+  trk_mask_t                                    dbuf_want;
+  trk_mask_t                                    dbuf_gnt;
+  trk_mask_t                                    release_want;
+  dbuf_t        [NumTrackers-1:0]               release_idx;
+  trk_mask_t                                    release_gnt;
+
+  // broadcasts
+  logic                                         act_pred_gone;
+  logic                                         act_pred_pin_valid;
+  set_hash_t                                    freed_sets;
+  logic                                         evict_freed;
+  trk_mask_t                                    act_alloc;
+  trk_t         [   RspLanes-1:0]               ack_trk;
+  agent_t       [   RspLanes-1:0]               ack_agent;
+
+  assign act_pred_gone = free_pulse[act_i.pred] || !busy[act_i.pred];
+  assign act_pred_pin_valid = free_pulse[act_i.pred] && pin_valid[act_i.pred];
+
+  for (genvar hash = 0; hash < SetHashes; hash++) begin : g_freed_sets
+    trk_mask_t in_set;
+    for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_trk
+      assign in_set[trk] = set_hash[trk][hash];
+    end
+    assign freed_sets[hash] = |(free_pulse & in_set);
+  end
+  assign evict_freed = |(free_pulse & evict);
+
+  for (genvar lane = 0; lane < RspLanes; lane++) begin : g_ack_lane
+    assign ack_trk[lane]   = ack_lane_i[lane].flit.trk;
+    assign ack_agent[lane] = ack_lane_i[lane].agent;
+    `NHN_ASSERT_NEVER(a_ack_opcode,
+                      ack_valid_i[lane] && (ack_lane_i[lane].flit.opcode != RSPI_COMP_ACK))
+  end
+
+  // tracker entries
+  for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_entry
+    nhn_tracker_entry #(
+        .Index(trk)
+    ) u_entry (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .alloc_valid_i       (alloc_valid_i),
+        .alloc_trk_i         (alloc_trk_i),
+        .alloc_req_i         (alloc_req_i),
+        .act_valid_i         (act_valid_i),
+        .act_i               (act_i),
+        .act_pred_gone_i     (act_pred_gone),
+        .act_pred_pin_valid_i(act_pred_pin_valid),
+        .act_pred_pin_way_i  (pin_way[act_i.pred]),
+        .free_all_i          (free_pulse),
+        .pin_valid_all_i     (pin_valid),
+        .pin_way_all_i       (pin_way),
+        .freed_sets_i        (freed_sets),
+        .evict_freed_i       (evict_freed),
+        .snp_done_i          (snp_done_i[trk]),
+        .snp_sum_i           (snp_sum_i[trk]),
+        .ack_valid_i         (ack_valid_i),
+        .ack_trk_i           (ack_trk),
+        .ack_agent_i         (ack_agent),
+        .ack_take_o          (ack_take[trk]),
+        .dat_done_i          (dat_done_i[trk]),
+        .dat_write_i         (dat_write_i[trk]),
+        .rd_done_i           (rd_done_i[trk]),
+        .reent_gnt_i         (reent_gnt[trk]),
+        .ar_gnt_i            (ar_gnt[trk]),
+        .snp_gnt_i           (snp_gnt[trk]),
+        .rsp_gnt_i           (rsp_gnt[trk]),
+        .wr_gnt_i            (wr_gnt[trk]),
+        .dbuf_gnt_i          (dbuf_gnt[trk]),
+        .dbuf_idx_i          (dbuf_idx_i),
+        .release_gnt_i       (release_gnt[trk]),
+        .reent_want_o        (reent_want[trk]),
+        .reent_o             (reent_offer[trk]),
+        .ar_want_o           (ar_want[trk]),
+        .snp_want_o          (snp_want[trk]),
+        .snp_o               (snp_offer[trk]),
+        .rsp_want_o          (rsp_want[trk]),
+        .rsp_o               (rsp_offer[trk]),
+        .wr_want_o           (wr_want[trk]),
+        .wr_o                (wr_offer[trk]),
+        .dbuf_want_o         (dbuf_want[trk]),
+        .release_want_o      (release_want[trk]),
+        .release_idx_o       (release_idx[trk]),
+        .busy_o              (busy[trk]),
+        .evict_o             (evict[trk]),
+        .phase_o             (phase[trk]),
+        .pred_o              (pred[trk]),
+        .line_o              (trk_line_o[trk]),
+        .qos_o               (qos[trk]),
+        .src_o               (src[trk]),
+        .pin_valid_o         (pin_valid[trk]),
+        .pin_way_o           (pin_way[trk]),
+        .has_succ_o          (has_succ[trk]),
+        .free_o              (free_pulse[trk]),
+        .set_hash_o          (set_hash[trk]),
+        .route_o             (trk_route_o[trk])
+    );
+  end
+
+  // view for the pipeline
+  // trackers taken at P4 count as busy at once, because P0 may allocate in the same cycle
+  always_comb begin
+    act_alloc = '0;
+    if (act_valid_i && act_i.evict_valid) begin
+      act_alloc[act_i.evict_trk] = 1'b1;
+    end
+    if (act_valid_i && act_i.has_trk && (act_i.act == ACT_CHAIN) && !busy[act_i.trk]) begin
+      act_alloc[act_i.trk] = 1'b1;
+    end
+  end
+
+  assign trk_busy_o = busy | act_alloc;
+  assign trk_way_valid_o = busy & pin_valid;
+  assign trk_way_o = pin_way;
+  assign trk_has_succ_o = busy & has_succ;
+  assign trk_free_o = free_pulse;
+
+  // accounting for the ingress
+  assign free_count_o = count_trackers(~trk_busy_o);
+  assign evict_count_o = count_trackers(busy & evict);
+  for (genvar class_idx = 0; class_idx < NumClasses; class_idx++) begin : g_class
+    trk_mask_t in_class;
+    for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_trk
+      assign in_class[trk] = busy[trk] && !evict[trk] && (qos[trk] == class_t'(class_idx));
+    end
+    assign class_count_o[class_idx] = count_trackers(in_class);
+  end
+
+  // re-entry into P0
+  reent_offer_t reent_out;
+
+  nhn_trk_issue #(
+      .Width  (NumTrackers),
+      .offer_t(reent_offer_t)
+  ) u_reent (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .want_i (reent_want),
+      .offer_i(reent_offer),
+      .valid_o(reent_valid_o),
+      .offer_o(reent_out),
+      .ready_i(reent_ready_i),
+      .gnt_o  (reent_gnt)
+  );
+
+  assign reent_trk_o  = reent_out.trk;
+  assign reent_kind_o = reent_out.kind;
+  assign reent_req_o  = reent_out.req;
+
+  // responses to agents
+  nhn_trk_issue #(
+      .Width  (NumTrackers),
+      .offer_t(rspo_req_t)
+  ) u_rsp (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .want_i (rsp_want),
+      .offer_i(rsp_offer),
+      .valid_o(rsp_valid_o),
+      .offer_o(rsp_o),
+      .ready_i(rsp_ready_i),
+      .gnt_o  (rsp_gnt)
+  );
+
+
+  // deferred memory reads
+  trk_mask_t ar_pick;
+
+  nhn_rr_arb #(
+      .Width(NumTrackers)
+  ) u_ar_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ar_want),
+      .advance_i(ar_ready_i),
+      .gnt_o    (ar_pick),
+      .idx_o    (ar_trk_o),
+      .valid_o  (ar_valid_o)
+  );
+
+  assign ar_gnt = ar_ready_i ? ar_pick : '0;
+
+  // deferred snoops
+  trk_mask_t snp_pick;
+  trk_t      snp_idx;
+
+  nhn_rr_arb #(
+      .Width(NumTrackers)
+  ) u_snp_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (snp_want),
+      .advance_i(snp_ready_i),
+      .gnt_o    (snp_pick),
+      .idx_o    (snp_idx),
+      .valid_o  (snp_valid_o)
+  );
+
+  assign snp_o   = snp_offer[snp_idx];
+  assign snp_gnt = snp_ready_i ? snp_pick : '0;
+
+  // memory writes
+  trk_mask_t wr_pick;
+  trk_t      wr_idx;
+
+  nhn_rr_arb #(
+      .Width(NumTrackers)
+  ) u_wr_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (wr_want),
+      .advance_i(wr_ready_i),
+      .gnt_o    (wr_pick),
+      .idx_o    (wr_idx),
+      .valid_o  (wr_valid_o)
+  );
+
+  assign wr_o   = wr_offer[wr_idx];
+  assign wr_gnt = wr_ready_i ? wr_pick : '0;
+
+  // data buffer requests
+  trk_mask_t dbuf_pick;
+  trk_t      unused_dbuf_idx;
+
+  nhn_rr_arb #(
+      .Width(NumTrackers)
+  ) u_dbuf_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (dbuf_want),
+      .advance_i(dbuf_gnt_i),
+      .gnt_o    (dbuf_pick),
+      .idx_o    (unused_dbuf_idx),
+      .valid_o  (dbuf_req_o)
+  );
+
+  assign dbuf_gnt = dbuf_gnt_i ? dbuf_pick : '0;
+
+  // data buffer release, always taken
+  trk_t release_pick_idx;
+
+  nhn_rr_arb #(
+      .Width(NumTrackers)
+  ) u_release_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (release_want),
+      .advance_i(1'b1),
+      .gnt_o    (release_gnt),
+      .idx_o    (release_pick_idx),
+      .valid_o  (dbuf_release_o)
+  );
+
+  assign dbuf_release_idx_o = release_idx[release_pick_idx];
+
+  // error log
+  logic      [RspLanes-1:0] ack_taken;
+  logic      [RspLanes-1:0] ack_bad;
+  logic      [RspLanes-1:0] ack_bad_first;
+  rsp_lane_t                ack_bad_lane;
+  trk_mask_t                unused_rd_err_gnt;
+  trk_t                     rd_err_idx;
+  logic                     rd_err_any;
+  logic                     err_valid_q;
+  err_t                     err_q;
+  logic                     err_valid_d;
+  err_t                     err_d;
+
+  for (genvar lane = 0; lane < RspLanes; lane++) begin : g_ack_check
+    trk_mask_t taken_by;
+    for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_trk
+      assign taken_by[trk] = ack_take[trk][lane];
+    end
+    assign ack_taken[lane] = |taken_by;
+  end
+
+  // a CompAck nobody expects: idle tracker, other agent or second copy
+  assign ack_bad = ack_valid_i & ~ack_taken;
+  assign ack_bad_first = ack_bad & (~ack_bad + RspLanes'(1));
+
+  always_comb begin
+    ack_bad_lane = '0;
+    for (int unsigned lane = 0; lane < RspLanes; lane++) begin
+      if (ack_bad_first[lane]) begin
+        ack_bad_lane = ack_lane_i[lane];
+      end
+    end
+  end
+
+  nhn_rr_arb #(
+      .Width(NumTrackers)
+  ) u_rd_err_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rd_err_i),
+      .advance_i(1'b1),
+      .gnt_o    (unused_rd_err_gnt),
+      .idx_o    (rd_err_idx),
+      .valid_o  (rd_err_any)
+  );
+
+  always_comb begin
+    err_valid_d = 1'b0;
+    err_d       = '0;
+    if (ack_bad != '0) begin
+      err_valid_d = 1'b1;
+      err_d.kind  = ERR_BAD_ACK;
+      err_d.src   = src_t'(ack_bad_lane.agent);
+      err_d.addr  = {trk_line_o[ack_bad_lane.flit.trk], LineOffW'(0)};
+    end else if (rd_err_any) begin
+      err_valid_d = 1'b1;
+      err_d.kind  = ERR_MEM_READ;
+      err_d.src   = src[rd_err_idx];
+      err_d.addr  = {trk_line_o[rd_err_idx], LineOffW'(0)};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q       <= '0;
+    end else begin
+      err_valid_q <= err_valid_d;
+      err_q       <= err_d;
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  // CompAck lanes carry no snoop result
+  logic unused_ack_fields;
+  always_comb begin
+    unused_ack_fields = 1'b0;
+    for (int unsigned lane = 0; lane < RspLanes; lane++) begin
+      unused_ack_fields ^= ^{ack_lane_i[lane].flit.kept, ack_lane_i[lane].flit.fwded,
+                             ack_lane_i[lane].flit.data_home, ack_lane_i[lane].flit.dirty};
+    end
+  end
+
+  // invariants
+  `NHN_ASSERT_NEVER(
+      a_alloc_twice,
+      alloc_valid_i && act_valid_i && act_i.evict_valid && (act_i.evict_trk == alloc_trk_i))
+  `NHN_ASSERT_NEVER(a_event_idle, ((snp_done_i | dat_done_i | rd_done_i | rd_err_i) & ~busy) != '0)
+  `NHN_ASSERT_NEVER(a_rd_err_without_done, (rd_err_i & ~rd_done_i) != '0)
+  `NHN_ASSERT(
+      a_chain_pred_live,
+      act_valid_i && act_i.has_trk && (act_i.act == ACT_CHAIN) |-> free_pulse[act_i.pred] || (busy[act_i.pred] && (trk_line_o[act_i.pred] == addr_line(
+      act_i.req.addr))))
+
+`ifndef SYNTHESIS
+  // chain and line checks over all trackers, simulation only
+  trk_mask_t          chain_dangling;
+  trk_mask_t          succ_miscount;
+  logic               line_two_heads;
+  logic      [TrkW:0] successors     [NumTrackers];
+  logic               head_seen      [     line_t];
+
+  always_comb begin
+    chain_dangling = '0;
+    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+      successors[trk] = '0;
+    end
+    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+      if (busy[trk] && (phase[trk] == TRK_CHAIN)) begin
+        successors[pred[trk]] = successors[pred[trk]] + 1'b1;
+        chain_dangling[trk]   = !(busy[pred[trk]] || free_pulse[pred[trk]]);
+      end
+    end
+    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+      succ_miscount[trk] = (successors[trk] > 1) ||
+          (busy[trk] && (has_succ[trk] != (successors[trk] == 1)));
+    end
+  end
+
+  always_comb begin
+    line_two_heads = 1'b0;
+    head_seen.delete();
+    for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
+      if (busy[trk] && !evict[trk] &&
+          (phase[trk] inside {TRK_EXEC, TRK_WAKE, TRK_PARK, TRK_REPLAY})) begin
+        if (head_seen.exists(trk_line_o[trk])) begin
+          line_two_heads = 1'b1;
+        end
+        head_seen[trk_line_o[trk]] = 1'b1;
+      end
+    end
+  end
+
+  `NHN_ASSERT_NEVER(a_chain_dangling, chain_dangling != '0)
+  `NHN_ASSERT_NEVER(a_succ_link, succ_miscount != '0)
+  `NHN_ASSERT_NEVER(a_line_two_heads, line_two_heads)
+`endif
 
 endmodule

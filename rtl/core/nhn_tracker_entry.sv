@@ -1,0 +1,487 @@
+`include "nhn_assert.svh"
+
+module nhn_tracker_entry
+  import nhn_cfg_pkg::*;
+  import nhn_pkg::*;
+  import nhn_trk_pkg::*;
+#(
+    parameter int unsigned Index = 0
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // allocation at P0 and decision at P4
+    input  logic                           alloc_valid_i,
+    input  trk_t                           alloc_trk_i,
+    input  req_t                           alloc_req_i,
+    input  logic                           act_valid_i,
+    input  pipe_act_t                      act_i,
+    input  logic                           act_pred_gone_i,
+    input  logic                           act_pred_pin_valid_i,
+    input  way_t                           act_pred_pin_way_i,
+    // trackers freed this cycle
+    input  trk_mask_t                      free_all_i,
+    input  trk_mask_t                      pin_valid_all_i,
+    input  way_t         [NumTrackers-1:0] pin_way_all_i,
+    input  set_hash_t                      freed_sets_i,
+    input  logic                           evict_freed_i,
+    // events
+    input  logic                           snp_done_i,
+    input  snp_sum_t                       snp_sum_i,
+    input  logic         [   RspLanes-1:0] ack_valid_i,
+    input  trk_t         [   RspLanes-1:0] ack_trk_i,
+    input  agent_t       [   RspLanes-1:0] ack_agent_i,
+    output logic         [   RspLanes-1:0] ack_take_o,
+    input  logic                           dat_done_i,
+    input  logic                           dat_write_i,
+    input  logic                           rd_done_i,
+    // grants
+    input  logic                           reent_gnt_i,
+    input  logic                           ar_gnt_i,
+    input  logic                           snp_gnt_i,
+    input  logic                           rsp_gnt_i,
+    input  logic                           wr_gnt_i,
+    input  logic                           dbuf_gnt_i,
+    input  dbuf_t                          dbuf_idx_i,
+    input  logic                           release_gnt_i,
+    // requests
+    output logic                           reent_want_o,
+    output reent_offer_t                   reent_o,
+    output logic                           ar_want_o,
+    output logic                           snp_want_o,
+    output snp_req_t                       snp_o,
+    output logic                           rsp_want_o,
+    output rspo_req_t                      rsp_o,
+    output logic                           wr_want_o,
+    output wr_req_t                        wr_o,
+    output logic                           dbuf_want_o,
+    output logic                           release_want_o,
+    output dbuf_t                          release_idx_o,
+    // state
+    output logic                           busy_o,
+    output logic                           evict_o,
+    output trk_phase_e                     phase_o,
+    output trk_t                           pred_o,
+    output line_t                          line_o,
+    output class_t                         qos_o,
+    output src_t                           src_o,
+    output logic                           pin_valid_o,
+    output way_t                           pin_way_o,
+    output logic                           has_succ_o,
+    output logic                           free_o,
+    output set_hash_t                      set_hash_o,
+    output trk_route_t                     route_o
+);
+
+  localparam trk_t Self = trk_t'(Index);
+
+  trk_phase_e                 phase_q;
+  trk_phase_e                 phase_d;
+  logic                       evict_q;
+  logic                       evict_d;
+  req_t                       req_q;
+  req_t                       req_d;
+  trk_t                       pred_q;
+  trk_t                       pred_d;
+  logic                       has_succ_q;
+  logic                       has_succ_d;
+  logic                       pin_valid_q;
+  logic                       pin_valid_d;
+  way_t                       pin_way_q;
+  way_t                       pin_way_d;
+  logic                       missed_q;
+  logic                       missed_d;
+  logic                       free_q;
+  logic                       free_d;
+  trk_work_t                  work_q;
+  trk_work_t                  work_d;
+  logic                       buf_held_q;
+  logic                       buf_held_d;
+  dbuf_t                      buf_q;
+  dbuf_t                      buf_d;
+  cstate_e                    grant_q;
+  cstate_e                    grant_d;
+  snp_op_e                    snp_op_q;
+  snp_op_e                    snp_op_d;
+  agent_mask_t                snp_targets_q;
+  agent_mask_t                snp_targets_d;
+
+  logic                       alloc_mine;
+  logic                       act_mine;
+  logic                       evict_mine;
+  logic                       succ_mine;
+  logic                       replay_kick;
+  logic                       pred_freed;
+  logic                       in_exec;
+  logic                       copy_back;
+  logic                       comp_op;
+  logic                       agent_src;
+  logic        [RspLanes-1:0] ack_match;
+  logic                       data_pending;
+  logic                       dbid_ready;
+  logic                       comp_ready;
+
+  // decode of the shared buses
+  assign alloc_mine = alloc_valid_i && (alloc_trk_i == Self);
+  assign act_mine = act_valid_i && act_i.has_trk && (act_i.trk == Self);
+  assign evict_mine = act_valid_i && act_i.evict_valid && (act_i.evict_trk == Self);
+  assign succ_mine = act_valid_i && act_i.has_trk && (act_i.act == ACT_CHAIN) &&
+      (act_i.pred == Self);
+  assign replay_kick = evict_freed_i || ((freed_sets_i & set_hash_o) != '0);
+  assign pred_freed = free_all_i[pred_q];
+
+  assign in_exec = (phase_q == TRK_EXEC);
+  assign copy_back = req_q.opcode inside {REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL};
+  assign comp_op = req_q.opcode inside {REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE, REQ_CLEAN_SHARED,
+                                        REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
+  assign agent_src = (req_q.src != src_t'(IoSrc));
+
+  // CompAck lanes, lowest matching lane taken
+  for (genvar lane = 0; lane < RspLanes; lane++) begin : g_ack
+    assign ack_match[lane] = ack_valid_i[lane] && (ack_trk_i[lane] == Self) && in_exec &&
+        work_q.ack_wait && agent_src && (ack_agent_i[lane] == agent_t'(req_q.src));
+  end
+  assign ack_take_o = ack_match & (~ack_match + RspLanes'(1));
+
+  // next state
+  always_comb begin
+    phase_d       = phase_q;
+    evict_d       = evict_q;
+    req_d         = req_q;
+    pred_d        = pred_q;
+    has_succ_d    = has_succ_q || succ_mine;
+    pin_valid_d   = pin_valid_q;
+    pin_way_d     = pin_way_q;
+    missed_d      = missed_q;
+    free_d        = 1'b0;
+    work_d        = work_q;
+    buf_held_d    = buf_held_q;
+    buf_d         = buf_q;
+    grant_d       = grant_q;
+    snp_op_d      = snp_op_q;
+    snp_targets_d = snp_targets_q;
+
+    unique case (phase_q)
+      TRK_IDLE: begin
+        if (alloc_mine) begin
+          phase_d     = TRK_PASS;
+          evict_d     = 1'b0;
+          req_d       = alloc_req_i;
+          has_succ_d  = 1'b0;
+          pin_valid_d = 1'b0;
+          missed_d    = 1'b0;
+          work_d      = '0;
+        end else if (evict_mine) begin
+          phase_d = TRK_EXEC;
+          evict_d = 1'b1;
+          req_d = '0;
+          req_d.addr = {act_i.evict_line, LineOffW'(0)};
+          has_succ_d = 1'b0;
+          pin_valid_d = 1'b0;
+          missed_d = 1'b0;
+          work_d = '0;
+          work_d.snp_wait = 1'b1;
+          work_d.snp_send = !((act_i.evict_state == SF_S) || act_i.evict_dbuf_valid);
+          work_d.buf_want = (act_i.evict_state inside {SF_U, SF_O}) && !act_i.evict_dbuf_valid;
+          buf_held_d = act_i.evict_dbuf_valid;
+          buf_d = act_i.evict_dbuf;
+          grant_d = CS_I;
+          snp_op_d = SNP_CLEAN_INVALID;
+          snp_targets_d = act_i.evict_holders;
+        end else if (act_mine && (act_i.act == ACT_CHAIN)) begin
+          // an Evict that must wait for its line takes its tracker here, at P4
+          evict_d    = 1'b0;
+          req_d      = act_i.req;
+          has_succ_d = 1'b0;
+          missed_d   = 1'b0;
+          work_d     = '0;
+          pred_d     = act_i.pred;
+          if (act_pred_gone_i) begin
+            phase_d     = TRK_WAKE;
+            pin_valid_d = act_pred_pin_valid_i;
+            pin_way_d   = act_pred_pin_way_i;
+          end else begin
+            phase_d     = TRK_CHAIN;
+            pin_valid_d = 1'b0;
+          end
+        end
+      end
+
+      TRK_PASS: begin
+        if (replay_kick) begin
+          missed_d = 1'b1;
+        end
+        if (act_mine) begin
+          unique case (act_i.act)
+            ACT_EXECUTE: begin
+              phase_d          = TRK_EXEC;
+              pin_valid_d      = act_i.way_valid;
+              pin_way_d        = act_i.way;
+              work_d           = '0;
+              work_d.snp_wait  = act_i.snp_valid;
+              work_d.snp_send  = act_i.snp_valid && act_i.need_dbuf && !act_i.dbuf_valid;
+              work_d.ar_check  = act_i.mem_read_if_no_fwd;
+              work_d.rd_wait   = act_i.mem_read;
+              work_d.ack_wait  = act_i.wait_ack;
+              work_d.buf_want  = act_i.need_dbuf && !act_i.dbuf_valid;
+              buf_held_d       = act_i.dbuf_valid;
+              work_d.data_want = copy_back;
+              work_d.dbid_send = copy_back;
+              work_d.comp_send = comp_op && !act_i.mem_read && !act_i.mem_read_if_no_fwd;
+              buf_d            = act_i.dbuf;
+              grant_d          = act_i.grant;
+              snp_op_d         = act_i.snp_op;
+              snp_targets_d    = act_i.snp_targets;
+            end
+            ACT_CHAIN: begin
+              pred_d = act_i.pred;
+              if (act_pred_gone_i) begin
+                phase_d     = TRK_WAKE;
+                pin_valid_d = act_pred_pin_valid_i;
+                pin_way_d   = act_pred_pin_way_i;
+              end else begin
+                phase_d     = TRK_CHAIN;
+                pin_valid_d = 1'b0;
+              end
+            end
+            ACT_REPLAY: begin
+              pin_valid_d = 1'b0;
+              phase_d     = (missed_q || replay_kick) ? TRK_REPLAY : TRK_PARK;
+            end
+            default: begin
+              phase_d = TRK_IDLE;
+              free_d  = 1'b1;
+            end
+          endcase
+        end
+      end
+
+      // the successor holds its predecessor's way until its own pass has decided
+      TRK_CHAIN: begin
+        if (pred_freed) begin
+          phase_d     = TRK_WAKE;
+          pin_valid_d = pin_valid_all_i[pred_q];
+          pin_way_d   = pin_way_all_i[pred_q];
+        end
+      end
+
+      TRK_WAKE, TRK_REPLAY: begin
+        if (reent_gnt_i) begin
+          phase_d  = TRK_PASS;
+          missed_d = 1'b0;
+        end
+      end
+
+      TRK_PARK: begin
+        if (replay_kick) begin
+          phase_d = TRK_REPLAY;
+        end
+      end
+
+      TRK_EXEC: begin
+        // responses and data
+        if (snp_done_i) begin
+          work_d.snp_wait = 1'b0;
+          if (snp_sum_i.data_home) begin
+            work_d.data_want = 1'b1;
+          end
+          if (work_q.ar_check) begin
+            work_d.ar_check = 1'b0;
+            work_d.ar_send  = !snp_sum_i.fwded;
+          end
+          if (work_q.comp_send && (req_q.opcode == REQ_CLEAN_UNIQUE) && snp_sum_i.dirty) begin
+            grant_d = CS_M;
+          end
+        end
+        if (dat_done_i) begin
+          work_d.data_seen = 1'b1;
+          work_d.wr_need   = work_q.wr_need || dat_write_i;
+        end
+        if (rd_done_i) begin
+          work_d.rd_wait = 1'b0;
+        end
+        if (ack_match != '0) begin
+          work_d.ack_wait = 1'b0;
+        end
+
+        // grants
+        if (dbuf_gnt_i) begin
+          work_d.buf_want = 1'b0;
+          buf_held_d      = 1'b1;
+          buf_d           = dbuf_idx_i;
+        end
+        if (snp_gnt_i) begin
+          work_d.snp_send = 1'b0;
+        end
+        if (ar_gnt_i) begin
+          work_d.ar_send = 1'b0;
+          work_d.rd_wait = 1'b1;
+        end
+        if (rsp_gnt_i) begin
+          if (work_q.dbid_send) begin
+            work_d.dbid_send = 1'b0;
+          end else begin
+            work_d.comp_send = 1'b0;
+          end
+        end
+        if (wr_gnt_i) begin
+          // the memory port releases the buffer after the last W beat
+          work_d.wr_need = 1'b0;
+          buf_held_d = 1'b0;
+        end
+        if (release_gnt_i) begin
+          buf_held_d = 1'b0;
+        end
+
+        // completion
+        // the buffer goes last, once nothing else can land in it
+        if (!work_left(work_d) && !buf_held_d) begin
+          phase_d = TRK_IDLE;
+          free_d  = 1'b1;
+        end
+      end
+
+      default: begin
+        phase_d = TRK_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q       <= TRK_IDLE;
+      evict_q       <= 1'b0;
+      req_q         <= '0;
+      pred_q        <= '0;
+      has_succ_q    <= 1'b0;
+      pin_valid_q   <= 1'b0;
+      pin_way_q     <= '0;
+      missed_q      <= 1'b0;
+      free_q        <= 1'b0;
+      work_q        <= '0;
+      buf_held_q    <= 1'b0;
+      buf_q         <= '0;
+      grant_q       <= CS_I;
+      snp_op_q      <= SNP_SHARED;
+      snp_targets_q <= '0;
+    end else begin
+      phase_q       <= phase_d;
+      evict_q       <= evict_d;
+      req_q         <= req_d;
+      pred_q        <= pred_d;
+      has_succ_q    <= has_succ_d;
+      pin_valid_q   <= pin_valid_d;
+      pin_way_q     <= pin_way_d;
+      missed_q      <= missed_d;
+      free_q        <= free_d;
+      work_q        <= work_d;
+      buf_held_q    <= buf_held_d;
+      buf_q         <= buf_d;
+      grant_q       <= grant_d;
+      snp_op_q      <= snp_op_d;
+      snp_targets_q <= snp_targets_d;
+    end
+  end
+
+  // requests
+  assign data_pending = work_q.data_want && !work_q.data_seen;
+  assign dbid_ready = work_q.dbid_send && buf_held_q;
+  assign comp_ready = work_q.comp_send && !work_q.snp_wait && !work_q.snp_send && !data_pending &&
+      !work_q.wr_need;
+
+  assign reent_want_o = (phase_q == TRK_WAKE) || (phase_q == TRK_REPLAY);
+  assign reent_o = '{
+          trk: Self,
+          kind: (phase_q == TRK_WAKE) ? PIPE_WAKE : PIPE_REPLAY,
+          req: req_q
+      };
+
+  assign ar_want_o = in_exec && work_q.ar_send;
+
+  assign snp_want_o = in_exec && work_q.snp_send && !work_q.buf_want;
+  assign snp_o = '{
+          trk: Self,
+          op: snp_op_q,
+          line: line_o,
+          targets: snp_targets_q,
+          fwd: '0,
+          fwd_agent: agent_t'(req_q.src),
+          fwd_txn_id: req_q.txn_id
+      };
+
+  assign rsp_want_o = in_exec && (dbid_ready || comp_ready);
+  assign rsp_o = '{
+          agent: agent_t'(req_q.src),
+          flit: '{
+              opcode: work_q.dbid_send ? RSPO_COMP_DBID : RSPO_COMP,
+              txn_id: req_q.txn_id,
+              trk: Self,
+              grant: work_q.dbid_send ? CS_I : grant_q,
+              qos: req_q.qos,
+              err: 1'b0
+          }
+      };
+
+  assign wr_want_o = in_exec && work_q.wr_need && buf_held_q;
+  assign wr_o = '{trk: Self, line: line_o, dbuf: buf_q};
+
+  assign dbuf_want_o = in_exec && work_q.buf_want;
+  assign release_want_o = in_exec && buf_held_q && !work_left(work_q);
+  assign release_idx_o = buf_q;
+
+  // state
+  assign busy_o = (phase_q != TRK_IDLE);
+  assign evict_o = evict_q;
+  assign phase_o = phase_q;
+  assign pred_o = pred_q;
+  assign line_o = addr_line(req_q.addr);
+  assign qos_o = req_q.qos;
+  assign src_o = req_q.src;
+  assign pin_valid_o = pin_valid_q;
+  assign pin_way_o = pin_way_q;
+  assign has_succ_o = has_succ_q;
+  assign free_o = free_q;
+  assign set_hash_o = line_set_hash(line_o);
+  assign route_o = '{
+          src: req_q.src,
+          txn_id: req_q.txn_id,
+          grant: grant_q,
+          dbuf_valid: in_exec && buf_held_q,
+          dbuf: buf_q,
+          mem_to_buf: 1'b0
+      };
+
+  // allocation and decisions
+  `NHN_ASSERT_NEVER(a_alloc_busy, alloc_mine && busy_o)
+  `NHN_ASSERT_NEVER(a_evict_busy, evict_mine && busy_o)
+  `NHN_ASSERT_NEVER(a_act_not_in_pass,
+                    act_mine && (act_i.act != ACT_CHAIN) && (phase_q != TRK_PASS))
+  `NHN_ASSERT_NEVER(
+      a_chain_bad_phase,
+      act_mine && (act_i.act == ACT_CHAIN) && !((phase_q == TRK_PASS) || ((phase_q == TRK_IDLE) && (act_i.req.opcode == REQ_EVICT))))
+  `NHN_ASSERT_NEVER(a_chain_reentry,
+                    act_mine && (act_i.act == ACT_CHAIN) && (act_i.kind != PIPE_NEW))
+  `NHN_ASSERT_NEVER(
+      a_deferred_snoop_fwd,
+      act_mine && (act_i.act == ACT_EXECUTE) && act_i.snp_valid && act_i.need_dbuf && !act_i.dbuf_valid && (act_i.snp_fwd != '0))
+  `NHN_ASSERT_NEVER(a_copy_back_buffer,
+                    act_mine && (act_i.act == ACT_EXECUTE) && copy_back && !act_i.need_dbuf)
+  `NHN_ASSERT_NEVER(a_comp_now_snoop,
+                    act_mine && (act_i.act == ACT_EXECUTE) && act_i.comp_now && act_i.snp_valid)
+
+  // events
+  `NHN_ASSERT_NEVER(a_event_not_exec, (snp_done_i || dat_done_i || rd_done_i) && !in_exec)
+  `NHN_ASSERT_NEVER(a_data_no_buffer, dat_done_i && !buf_held_q)
+  `NHN_ASSERT_NEVER(a_home_data_no_buffer,
+                    snp_done_i && snp_sum_i.data_home && !buf_held_q && !work_q.buf_want)
+
+  // grants
+  `NHN_ASSERT_NEVER(a_reent_unwanted, reent_gnt_i && !reent_want_o)
+  `NHN_ASSERT_NEVER(a_ar_unwanted, ar_gnt_i && !ar_want_o)
+  `NHN_ASSERT_NEVER(a_snp_unwanted, snp_gnt_i && !snp_want_o)
+  `NHN_ASSERT_NEVER(a_rsp_unwanted, rsp_gnt_i && !rsp_want_o)
+  `NHN_ASSERT_NEVER(a_wr_unwanted, wr_gnt_i && !wr_want_o)
+  `NHN_ASSERT_NEVER(a_dbuf_unwanted, dbuf_gnt_i && !dbuf_want_o)
+  `NHN_ASSERT_NEVER(a_release_unwanted, release_gnt_i && !release_want_o)
+  `NHN_ASSERT_NEVER(a_free_while_busy, free_q && busy_o)
+
+endmodule
