@@ -4,22 +4,54 @@ module nhn_rsp_out
   import nhn_cfg_pkg::*;
   import nhn_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               init_done_i,
-    input  agent_mask_t                        connected_i,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        init_done_i,
+    input  agent_mask_t                 connected_i,
     // tracker responses
-    input  logic                               trk_rsp_valid_i,
-    input  rspo_req_t                          trk_rsp_i,
-    output logic                               trk_rsp_ready_o,
+    input  logic                        trk_rsp_valid_i,
+    input  rspo_req_t                   trk_rsp_i,
+    output logic                        trk_rsp_ready_o,
     // Comp of a tracker-less Evict, always taken
-    input  logic                               evict_comp_valid_i,
-    input  rspo_req_t                          evict_comp_i,
-    output agent_mask_t                        evict_comp_sent_o,
+    input  logic                        evict_comp_valid_i,
+    input  rspo_req_t                   evict_comp_i,
+    output agent_mask_t                 evict_comp_sent_o,
     // RSP_OUT channel
-    output agent_mask_t                        rspo_valid_o,
-    output rspo_flit_t  [NumAgents-1:0]        rspo_flit_o,
-    input  agent_mask_t                        rspo_credit_i
+    output agent_mask_t                 rspo_valid_o,
+    output rspo_flit_t  [NumAgents-1:0] rspo_flit_o,
+    input  agent_mask_t                 rspo_credit_i
 );
+
+  agent_mask_t trk_push;
+  agent_mask_t trk_full;
+  agent_mask_t evict_push;
+
+  assign trk_rsp_ready_o = !trk_full[trk_rsp_i.agent];
+  assign trk_push = (trk_rsp_valid_i && trk_rsp_ready_o) ? agent_onehot(trk_rsp_i.agent) : '0;
+  assign evict_push = evict_comp_valid_i ? agent_onehot(evict_comp_i.agent) : '0;
+
+  for (genvar agent_idx = 0; agent_idx < NumAgents; agent_idx++) begin : g_port
+    nhn_rsp_out_port u_port (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .connected_i (connected_i[agent_idx]),
+        .credit_i    (rspo_credit_i[agent_idx]),
+        .trk_push_i  (trk_push[agent_idx]),
+        .trk_flit_i  (trk_rsp_i.flit),
+        .trk_full_o  (trk_full[agent_idx]),
+        .evict_push_i(evict_push[agent_idx]),
+        .evict_flit_i(evict_comp_i.flit),
+        .evict_sent_o(evict_comp_sent_o[agent_idx]),
+        .rspo_valid_o(rspo_valid_o[agent_idx]),
+        .rspo_flit_o (rspo_flit_o[agent_idx])
+    );
+  end
+
+  logic unused_init_done;
+  assign unused_init_done = init_done_i;
+
+  `NHN_ASSERT_NEVER(a_rspo_trk_before_init, trk_rsp_valid_i && !init_done_i)
+  `NHN_ASSERT_NEVER(a_rspo_evict_before_init, evict_comp_valid_i && !init_done_i)
+  `NHN_ASSERT(a_rspo_evict_is_comp, !evict_comp_valid_i || (evict_comp_i.flit.opcode == RSPO_COMP))
 
 endmodule
