@@ -1,0 +1,1 @@
+dv/unit/sf_budget/nhn_sf_budget_tb.sv

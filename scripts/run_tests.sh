@@ -1,0 +1,152 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+BUILD_DIR=${BUILD_DIR:-build}
+JOBS=${JOBS:-2}
+VERILATOR=${VERILATOR:-verilator}
+VERILATOR_SIM_FLAGS=${VERILATOR_SIM_FLAGS:---binary --timing --assert -Wno-fatal -Wno-lint -Wno-style}
+TEST_TIMEOUT=${TEST_TIMEOUT:-600}
+TOP_LIST=dv/tb/tests.list
+UNIT_LIST=dv/unit/tests.list
+KNOWN=dv/known_issues.txt
+ONLY=${ONLY:-}
+
+out=$BUILD_DIR/test
+mkdir -p "$out"
+: >"$out/plan.txt"
+: >"$out/bins.txt"
+failed_setup=0
+
+# test plan: build, bench, name, seed
+read_list() {
+  local list=$1 kind=$2
+  grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r build name seed; do
+    if [[ $kind == top ]]; then
+      echo "$build tb $name $seed"
+    else
+      echo "$build ${name%%/*} $name $seed"
+    fi
+  done
+}
+
+if [[ -f $TOP_LIST ]]; then
+  read_list "$TOP_LIST" top >>"$out/plan.txt"
+else
+  echo "FAIL setup: $TOP_LIST is missing, so no top-level test can run"
+  failed_setup=1
+fi
+if [[ -f $UNIT_LIST ]]; then
+  read_list "$UNIT_LIST" unit >>"$out/plan.txt"
+else
+  echo "FAIL setup: $UNIT_LIST is missing"
+  failed_setup=1
+fi
+if [[ -n $ONLY ]]; then
+  awk -v only="$ONLY" '$1 " " $3 == only || $3 == only' "$out/plan.txt" >"$out/plan.only"
+  mv "$out/plan.only" "$out/plan.txt"
+fi
+awk '{print $1, $2}' "$out/plan.txt" | sort -u >"$out/bins.txt"
+
+# compile
+compile() {
+  local build=$1 bench=$2 dir top flist
+  dir=$BUILD_DIR/sim/$build/$bench
+  if [[ $bench == tb ]]; then
+    top=nhn_tb_top
+    flist=dv/tb/tb.f
+  else
+    top=nhn_${bench}_tb
+    flist=dv/unit/$bench/$bench.f
+  fi
+  mkdir -p "$dir"
+  if [[ ! -f $flist ]]; then
+    echo "missing file list $flist" >"$dir/compile.log"
+    return 1
+  fi
+  # shellcheck disable=SC2086
+  if $VERILATOR $VERILATOR_SIM_FLAGS -Mdir "$dir/obj" -o sim \
+      -f "rtl/nhn_$build.f" -f "$flist" --top-module "$top" >"$dir/compile.log" 2>&1; then
+    echo "built $build $bench"
+  else
+    echo "FAIL build $build $bench (see $dir/compile.log)"
+    tail -n 20 "$dir/compile.log" | sed 's/^/  /'
+    return 1
+  fi
+}
+export -f compile
+export BUILD_DIR VERILATOR VERILATOR_SIM_FLAGS
+xargs -P "$JOBS" -L 1 bash -c 'compile "$0" "$1"' <"$out/bins.txt"
+
+# run
+run_one() {
+  local build=$1 bench=$2 name=$3 seed=$4 bin log tag
+  bin=$BUILD_DIR/sim/$build/$bench/obj/sim
+  tag=${name//\//.}
+  log=$BUILD_DIR/test/$build.$tag.$seed.log
+  if [[ ! -x $bin ]]; then
+    echo "no binary: $build $bench did not build" >"$log"
+    echo "$build $name $seed nobuild" >"$log.status"
+    return 0
+  fi
+  timeout "$TEST_TIMEOUT" "$bin" +TEST="$name" +SEED="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 </dev/null >"$log" 2>&1
+  local rc=$?
+  if [[ $rc -eq 0 ]] && grep -q "^TEST $name PASSED" "$log"; then
+    echo "$build $name $seed pass" >"$log.status"
+  elif [[ $rc -eq 124 ]]; then
+    echo "$build $name $seed timeout" >"$log.status"
+  else
+    echo "$build $name $seed fail" >"$log.status"
+  fi
+}
+export -f run_one
+export TEST_TIMEOUT
+rm -f "$out"/*.status
+xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3"' <"$out/plan.txt"
+
+# report
+passed=0
+failed=0
+known_failed=0
+: >"$BUILD_DIR/targets.txt"
+is_known() {
+  [[ -f $KNOWN ]] && grep -v '^\s*#' "$KNOWN" | awk -v b="$1" -v t="$2" '$1 == b && $2 == t {found = 1} END {exit !found}'
+}
+while read -r build bench name seed; do
+  tag=${name//\//.}
+  log=$out/$build.$tag.$seed.log
+  result=$(awk '{print $4}' "$log.status" 2>/dev/null || echo missing)
+  grep '^TARGET ' "$log" 2>/dev/null | sed "s/^TARGET /TARGET $build /" >>"$BUILD_DIR/targets.txt" || true
+  if [[ $result == pass ]]; then
+    passed=$((passed + 1))
+    if is_known "$build" "$name"; then
+      echo "PASS $build $name seed $seed (listed as a known issue, which can now be removed)"
+    else
+      echo "PASS $build $name seed $seed"
+    fi
+  else
+    failed=$((failed + 1))
+    if is_known "$build" "$name" && [[ $result != nobuild ]]; then
+      known_failed=$((known_failed + 1))
+      echo "FAIL $build $name seed $seed ($result, known issue)"
+    else
+      echo "FAIL $build $name seed $seed ($result, see $log)"
+    fi
+    grep -m 5 -E 'ERROR|Error|%Error|FAIL|Assertion' "$log" 2>/dev/null | sed 's/^/  /'
+  fi
+done <"$out/plan.txt"
+
+if [[ -s $BUILD_DIR/targets.txt ]]; then
+  echo "targets (build name value limit):"
+  sed 's/^/  /' "$BUILD_DIR/targets.txt"
+fi
+echo "$passed passed, $failed failed"
+
+if [[ $failed_setup -ne 0 || $((failed - known_failed)) -ne 0 ]]; then
+  exit 1
+fi
+if [[ $((passed + failed)) -eq 0 ]]; then
+  echo "no test was run"
+  exit 1
+fi
+exit 0
