@@ -1,0 +1,4 @@
+interface nhn_tb_ctrl_if;
+  logic clk;
+  logic rst_n;
+endinterface

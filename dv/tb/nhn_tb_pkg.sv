@@ -1,0 +1,1027 @@
+package nhn_tb_pkg;
+
+  import nhn_cfg_pkg::*;
+  import nhn_pkg::*;
+
+  typedef logic [2*BeatW-1:0] line_data_t;
+
+  // run state shared by the models
+  longint unsigned now;
+  int unsigned error_count;
+  string first_error = "";
+  bit verbose;
+
+  function automatic void fail(string msg);
+    error_count++;
+    if (error_count == 1) first_error = msg;
+    if (error_count <= 20) $display("ERROR cycle %0d: %s", now, msg);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic int unsigned pick(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  // memory image, written only when a write gets its B response
+  line_data_t mem_data[line_t];
+
+  function automatic line_data_t initial_data(line_t line);
+    line_data_t data;
+    for (int word = 0; word < 16; word++) begin
+      data[word*32+:32] = 32'(line) * 32'h9e37_79b1 ^ 32'(line >> 32) ^ (32'(word) << 24) ^ 32'h5a5a_0000;
+    end
+    return data;
+  endfunction
+
+  function automatic line_data_t mem_read(line_t line);
+    return mem_data.exists(line) ? mem_data[line] : initial_data(line);
+  endfunction
+
+  function automatic line_data_t fresh_data();
+    line_data_t data;
+    for (int word = 0; word < 16; word++) data[word*32+:32] = $urandom;
+    return data;
+  endfunction
+
+  // memory model knobs
+  bit mem_fixed;
+  int unsigned mem_fixed_latency = 120;
+  int unsigned mem_lat_min = 4;
+  int unsigned mem_lat_max = 60;
+  int unsigned mem_ready_pct = 100;
+  int unsigned mem_rgap_pct = 0;
+  int unsigned mem_rerr_pct = 0;
+  int unsigned mem_berr_pct = 0;
+  bit mem_hold_aw;
+  int unsigned mem_rerr_count;
+  int unsigned mem_ar_count;
+  int unsigned mem_aw_count;
+  int unsigned mem_writes_pending;
+  int unsigned mem_writes_pending_max;
+  int unsigned mem_fixed_slips;
+  longint unsigned mem_ar_cycle[line_t];
+  int unsigned mem_aw_lines[line_t];
+  int unsigned mem_aw_total[line_t];
+
+  function automatic string state_name(cstate_e st);
+    case (st)
+      CS_I: return "I";
+      CS_S: return "S";
+      CS_E: return "E";
+      CS_O: return "O";
+      CS_M: return "M";
+      default: return "?";
+    endcase
+  endfunction
+
+  function automatic bit is_valid_state(cstate_e st);
+    return st != CS_I;
+  endfunction
+
+  function automatic bit is_dirty_state(cstate_e st);
+    return st inside {CS_M, CS_O};
+  endfunction
+
+  function automatic bit is_invalidating(snp_op_e op);
+    return op inside {SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_MAKE_INVALID};
+  endfunction
+
+  // the latest value of every line
+  class nhn_tb_ref;
+    line_data_t latest[line_t];
+
+    function line_data_t value(line_t line);
+      return latest.exists(line) ? latest[line] : mem_read(line);
+    endfunction
+
+    function void store(line_t line, line_data_t data);
+      latest[line] = data;
+    endfunction
+
+    // a dropped dirty copy leaves memory as the value
+    function void forget(line_t line);
+      if (latest.exists(line)) latest.delete(line);
+    endfunction
+
+    function void clear();
+      latest.delete();
+    endfunction
+  endclass
+
+  class nhn_tb_txn;
+    int agent;
+    req_op_e op;
+    line_t line;
+    txn_t id;
+    class_t qos;
+    bit hold;
+    bit sent;
+    bit done;
+    bit dropped;
+    bit retried;
+    bit granted;
+    bit got_data;
+    bit err;
+    bit data_dirty;
+    cstate_e grant;
+    cstate_e state_before;
+    trk_t trk;
+    int beats;
+    line_data_t data;
+    longint unsigned commit_cycle;
+    longint unsigned send_cycle;
+    longint unsigned done_cycle;
+  endclass
+
+  typedef struct {
+    cstate_e st;
+    line_data_t data;
+  } cline_t;
+
+  // pending WriteBackFull: the line lives here until its data is sent
+  typedef struct {
+    cstate_e st;
+    line_data_t data;
+    bit was_dirty;
+  } copy_back_t;
+
+  typedef struct {
+    snp_flit_t flit;
+    longint unsigned cycle;
+  } snp_rec_t;
+
+  typedef class nhn_tb_env;
+
+  class nhn_tb_agent;
+    int id;
+    nhn_tb_ref model;
+
+    cline_t cache[line_t];
+    copy_back_t copy_back[line_t];
+    bit clean_pending[line_t];
+    bit clean_was_dirty[line_t];
+    nhn_tb_txn busy[line_t];
+    nhn_tb_txn by_id[txn_t];
+    nhn_tb_txn commit_q[$];
+    nhn_tb_txn wire_q[$];
+    nhn_tb_txn retry_q[$];
+    int unsigned grants[NumClasses];
+    txn_t next_id;
+    line_t fill_order[$];
+
+    // inbound buffers and the credits handed to the home
+    int unsigned snp_slots = 4;
+    int unsigned rspo_slots = 4;
+    int unsigned dato_slots = 4;
+    snp_flit_t snp_q[$];
+    rspo_flit_t rspo_q[$];
+    dato_flit_t dato_q[$];
+    int snp_given;
+    int rspo_given;
+    int dato_given;
+    int snp_owed;
+    int rspo_owed;
+    int dato_owed;
+
+    // outbound flits and the credits held for them
+    rspi_flit_t rspi_out[$];
+    bit rspi_is_snp[$];
+    dati_flit_t dati_out[$];
+    int req_credits;
+    int rspi_credits;
+    int dati_credits;
+    int unsigned req_credit_total;
+
+    // knobs
+    int unsigned snp_busy_pct;
+    int unsigned rspo_busy_pct;
+    int unsigned dato_busy_pct;
+    int unsigned credit_busy_pct;
+    int unsigned send_busy_pct;
+    bit hold_snp;
+    bit hold_snp_resp;
+    int unsigned capacity;
+
+    // logs
+    snp_rec_t snp_log[$];
+    int unsigned err_data_count;
+    longint unsigned first_credit_cycle;
+    int unsigned fills;
+    longint unsigned fill_cycles[$];
+
+    // outputs for the next cycle
+    bit req_valid;
+    req_flit_t req_flit;
+    bit rspi_valid;
+    rspi_flit_t rspi_flit;
+    bit dati_valid;
+    dati_flit_t dati_flit;
+    bit snp_credit;
+    bit rspo_credit;
+    bit dato_credit;
+
+    function new(int id, nhn_tb_ref model);
+      this.id = id;
+      this.model = model;
+      reset();
+    endfunction
+
+    function void reset();
+      cache.delete();
+      copy_back.delete();
+      clean_pending.delete();
+      clean_was_dirty.delete();
+      busy.delete();
+      by_id.delete();
+      commit_q.delete();
+      wire_q.delete();
+      retry_q.delete();
+      foreach (grants[k]) grants[k] = 0;
+      fill_order.delete();
+      snp_q.delete();
+      rspo_q.delete();
+      dato_q.delete();
+      rspi_out.delete();
+      rspi_is_snp.delete();
+      dati_out.delete();
+      snp_given = 0;
+      rspo_given = 0;
+      dato_given = 0;
+      snp_owed = int'(snp_slots);
+      rspo_owed = int'(rspo_slots);
+      dato_owed = int'(dato_slots);
+      req_credits = 0;
+      req_credit_total = 0;
+      rspi_credits = 0;
+      dati_credits = 0;
+      hold_snp = 0;
+      hold_snp_resp = 0;
+      clear_outputs();
+    endfunction
+
+    function void clear_outputs();
+      req_valid = 0;
+      req_flit = '0;
+      rspi_valid = 0;
+      rspi_flit = '0;
+      dati_valid = 0;
+      dati_flit = '0;
+      snp_credit = 0;
+      rspo_credit = 0;
+      dato_credit = 0;
+    endfunction
+
+    function string name();
+      return $sformatf("agent %0d", id);
+    endfunction
+
+    function cstate_e state(line_t line);
+      return cache.exists(line) ? cache[line].st : CS_I;
+    endfunction
+
+    function bit line_busy(line_t line);
+      return busy.exists(line);
+    endfunction
+
+    function int outstanding();
+      return busy.size();
+    endfunction
+
+    function bit idle();
+      return busy.size() == 0 && commit_q.size() == 0 && rspi_out.size() == 0 &&
+          dati_out.size() == 0 && snp_q.size() == 0 && rspo_q.size() == 0 && dato_q.size() == 0;
+    endfunction
+
+    function bit snoop_pending(line_t line, bit invalidating_only);
+      foreach (snp_q[k]) begin
+        if (snp_q[k].line == line && (!invalidating_only || is_invalidating(snp_q[k].opcode)))
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    function int snoops_seen(line_t line);
+      int count = 0;
+      foreach (snp_log[k]) if (snp_log[k].flit.line == line) count++;
+      return count;
+    endfunction
+
+    // backdoor preload, used only where the home was told the same by a real read
+    function void set_line(line_t line, cstate_e st, line_data_t data);
+      if (st == CS_I) cache.delete(line);
+      else cache[line] = '{st: st, data: data};
+    endfunction
+
+    function void install(line_t line, cstate_e st, line_data_t data);
+      cache[line] = '{st: st, data: data};
+      fill_order.push_back(line);
+      fills++;
+      fill_cycles.push_back(now);
+    endfunction
+
+    // local store into a line held in M or E
+    function bit store(line_t line);
+      line_data_t data;
+      if (!cache.exists(line) || !(cache[line].st inside {CS_M, CS_E}) || busy.exists(line))
+        return 0;
+      data = fresh_data();
+      cache[line].data = data;
+      cache[line].st = CS_M;
+      model.store(line, data);
+      return 1;
+    endfunction
+
+    // silent drop of a clean line
+    function bit drop(line_t line);
+      if (!cache.exists(line) || !(cache[line].st inside {CS_E, CS_S}) || busy.exists(line))
+        return 0;
+      cache.delete(line);
+      return 1;
+    endfunction
+
+    function bit legal(req_op_e op, cstate_e st);
+      case (op)
+        REQ_READ_SHARED: return st == CS_I;
+        REQ_READ_UNIQUE: return st inside {CS_I, CS_S};
+        REQ_CLEAN_UNIQUE: return st inside {CS_S, CS_O};
+        REQ_MAKE_UNIQUE: return st inside {CS_I, CS_S, CS_O};
+        REQ_WRITE_BACK_FULL: return st inside {CS_M, CS_O, CS_E};
+        REQ_WRITE_CLEAN_FULL: return st inside {CS_M, CS_O};
+        REQ_EVICT: return st inside {CS_E, CS_S};
+        REQ_CLEAN_SHARED: return st inside {CS_I, CS_S, CS_E};
+        REQ_CLEAN_INVALID: return st == CS_I;
+        REQ_MAKE_INVALID: return st == CS_I;
+        default: return 0;
+      endcase
+    endfunction
+
+    function nhn_tb_txn request(req_op_e op, line_t line, class_t qos = '0, bit hold = 0);
+      nhn_tb_txn txn = new();
+      txn.agent = id;
+      txn.op = op;
+      txn.line = line;
+      txn.qos = qos;
+      txn.hold = hold;
+      commit_q.push_back(txn);
+      return txn;
+    endfunction
+
+    // commit: the rules are checked and the local state changes
+    function bit commit(nhn_tb_txn txn, output bit drop_it);
+      cstate_e st;
+      drop_it = 0;
+      if (busy.exists(txn.line)) return 0;
+      if (by_id.exists(next_id)) return 0;
+      st = state(txn.line);
+      if (!legal(txn.op, st)) begin
+        drop_it = 1;
+        return 0;
+      end
+      txn.state_before = st;
+      txn.id = next_id;
+      next_id++;
+      txn.commit_cycle = now;
+      busy[txn.line] = txn;
+      by_id[txn.id] = txn;
+      case (txn.op)
+        REQ_WRITE_BACK_FULL: begin
+          copy_back[txn.line] = '{
+              st: st,
+              data: cache[txn.line].data,
+              was_dirty: is_dirty_state(st)
+          };
+          cache.delete(txn.line);
+        end
+        REQ_WRITE_CLEAN_FULL: begin
+          clean_pending[txn.line]   = 1;
+          clean_was_dirty[txn.line] = 1;
+        end
+        REQ_EVICT: cache.delete(txn.line);
+        default:   ;
+      endcase
+      wire_q.push_back(txn);
+      return 1;
+    endfunction
+
+    function void finish(nhn_tb_txn txn);
+      txn.done = 1;
+      txn.done_cycle = now;
+      if (busy.exists(txn.line) && busy[txn.line] == txn) busy.delete(txn.line);
+      if (by_id.exists(txn.id) && by_id[txn.id] == txn) by_id.delete(txn.id);
+    endfunction
+
+    function void send_rspi(rspi_flit_t flit, bit is_snp);
+      rspi_out.push_back(flit);
+      rspi_is_snp.push_back(is_snp);
+    endfunction
+
+    function void send_line(dati_op_e op, trk_t trk, agent_t fwd_agent, txn_t fwd_txn,
+                            cstate_e grant, bit dirty, line_data_t data);
+      dati_flit_t flit;
+      for (int beat = 0; beat < 2; beat++) begin
+        flit = '0;
+        flit.opcode = op;
+        flit.trk = trk;
+        flit.fwd_agent = fwd_agent;
+        flit.fwd_txn_id = fwd_txn;
+        flit.grant = grant;
+        flit.dirty = dirty;
+        flit.beat = beat[0];
+        flit.last = (beat == 1);
+        flit.data = data[beat*BeatW+:BeatW];
+        dati_out.push_back(flit);
+      end
+    endfunction
+
+    // snoop handling, exactly as the snoop table
+    function void handle_snoop(snp_flit_t snp);
+      line_t line = snp.line;
+      cstate_e st;
+      cstate_e next;
+      line_data_t data;
+      bit in_copy_back;
+      bit fwd;
+      bit home;
+      bit dirty;
+      cstate_e fwd_grant;
+      rspi_flit_t rsp;
+
+      in_copy_back = copy_back.exists(line);
+      if (in_copy_back) begin
+        st   = copy_back[line].st;
+        data = copy_back[line].data;
+      end else if (cache.exists(line)) begin
+        st   = cache[line].st;
+        data = cache[line].data;
+      end else begin
+        st   = CS_I;
+        data = '0;
+      end
+
+      if (snp.fwd && snp.fwd_agent == agent_t'(id))
+        fail($sformatf("%s: snoop forwards to its own requester", name()));
+      if (snp.opcode == SNP_SHARED && !snp.fwd)
+        fail($sformatf("%s: SnpShared without forward", name()));
+      if (!(snp.opcode inside {SNP_SHARED, SNP_UNIQUE, SNP_ONCE, SNP_CLEAN_SHARED, SNP_CLEAN_INVALID,
+                                SNP_MAKE_INVALID})) begin
+        fail($sformatf("%s: undefined snoop opcode %0d", name(), snp.opcode));
+      end
+
+      next = st;
+      fwd = 0;
+      home = 0;
+      dirty = is_dirty_state(st);
+      fwd_grant = CS_I;
+      case (snp.opcode)
+        SNP_SHARED: begin
+          if (st != CS_I && st != CS_S) begin
+            fwd = 1;
+            fwd_grant = CS_S;
+            next = (st == CS_E) ? CS_S : CS_O;
+          end
+        end
+        SNP_UNIQUE: begin
+          if (st != CS_I) begin
+            if (snp.fwd && st != CS_S) begin
+              fwd = 1;
+              fwd_grant = (st == CS_E) ? CS_E : CS_M;
+            end else if (is_dirty_state(st)) begin
+              home = 1;
+            end
+            next = CS_I;
+          end
+        end
+        SNP_ONCE: begin
+          if (st inside {CS_M, CS_O, CS_E}) home = 1;
+        end
+        SNP_CLEAN_SHARED: begin
+          if (is_dirty_state(st)) home = 1;
+          if (st != CS_I) next = CS_S;
+        end
+        SNP_CLEAN_INVALID: begin
+          if (is_dirty_state(st)) home = 1;
+          next = CS_I;
+        end
+        SNP_MAKE_INVALID: next = CS_I;
+        default: ;
+      endcase
+
+      if (fwd || home) begin
+        if (model.latest.exists(line) && data != model.value(line)) begin
+          fail($sformatf("%s: snoop of line %h supplies stale data", name(), line));
+        end
+      end
+
+      if (in_copy_back) begin
+        if (next == CS_I) copy_back[line].st = CS_I;
+        else copy_back[line].st = next;
+      end else if (cache.exists(line)) begin
+        if (next == CS_I) cache.delete(line);
+        else cache[line].st = next;
+      end
+
+      rsp = '0;
+      rsp.opcode = RSPI_SNP_RESP;
+      rsp.trk = snp.trk;
+      rsp.kept = next;
+      rsp.fwded = fwd;
+      rsp.data_home = home;
+      rsp.dirty = dirty;
+      send_rspi(rsp, 1);
+      if (fwd)
+        send_line(DATI_FWD_DATA, snp.trk, snp.fwd_agent, snp.fwd_txn_id, fwd_grant, dirty, data);
+      if (home) send_line(DATI_SNP_DATA, snp.trk, '0, '0, CS_I, dirty, data);
+    endfunction
+
+    function void comp_ack(trk_t trk);
+      rspi_flit_t ack = '0;
+      ack.opcode = RSPI_COMP_ACK;
+      ack.trk = trk;
+      send_rspi(ack, 0);
+    endfunction
+
+    function void check_own_copy(nhn_tb_txn txn, string what);
+      if (!cache.exists(txn.line)) return;
+      if (model.latest.exists(txn.line) && cache[txn.line].data != model.value(txn.line)) begin
+        fail($sformatf("%s: %s of line %h keeps a stale copy", name(), what, txn.line));
+      end
+    endfunction
+
+    function void handle_rspo(rspo_flit_t flit);
+      nhn_tb_txn txn;
+      if (flit.opcode == RSPO_CREDIT_GRANT) begin
+        grants[flit.qos]++;
+        return;
+      end
+      if (!by_id.exists(flit.txn_id)) begin
+        fail($sformatf(
+             "%s: response opcode %0d for unknown txn %0d", name(), flit.opcode, flit.txn_id));
+        return;
+      end
+      txn = by_id[flit.txn_id];
+      if (!txn.sent) begin
+        fail($sformatf("%s: response for txn %0d before its request was sent", name(), flit.txn_id
+             ));
+        return;
+      end
+      txn.trk = flit.trk;
+      case (flit.opcode)
+        RSPO_RETRY_ACK: begin
+          if (txn.granted)
+            fail($sformatf("%s: granted request retried (line %h)", name(), txn.line));
+          if (flit.qos != txn.qos) fail($sformatf("%s: RetryAck carries the wrong class", name()));
+          txn.retried = 1;
+          txn.sent = 0;
+          retry_q.push_back(txn);
+        end
+        RSPO_COMP_DBID: begin
+          if (!(txn.op inside {REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL})) begin
+            fail($sformatf("%s: CompDBIDResp for opcode %0d", name(), txn.op));
+            return;
+          end
+          copy_back_data(txn, flit.trk);
+        end
+        RSPO_COMP: begin
+          if (flit.err)
+            fail($sformatf("%s: error Comp for line %h opcode %0d", name(), txn.line, txn.op));
+          comp(txn, flit);
+        end
+        default: fail($sformatf("%s: undefined RSP_OUT opcode %0d", name(), flit.opcode));
+      endcase
+    endfunction
+
+    function void copy_back_data(nhn_tb_txn txn, trk_t trk);
+      line_t line = txn.line;
+      if (txn.op == REQ_WRITE_BACK_FULL) begin
+        copy_back_t entry = copy_back[line];
+        if (entry.st == CS_I || (entry.was_dirty && !is_dirty_state(entry.st))) begin
+          cancel(trk);
+        end else begin
+          send_line(DATI_COPY_BACK, trk, '0, '0, CS_I, is_dirty_state(entry.st), entry.data);
+        end
+        copy_back.delete(line);
+      end else begin
+        cstate_e st = state(line);
+        if (is_dirty_state(st)) begin
+          send_line(DATI_COPY_BACK, trk, '0, '0, CS_I, 1'b1, cache[line].data);
+          cache[line].st = (st == CS_M) ? CS_E : CS_S;
+        end else begin
+          cancel(trk);
+        end
+        clean_pending.delete(line);
+        clean_was_dirty.delete(line);
+      end
+      finish(txn);
+    endfunction
+
+    function void cancel(trk_t trk);
+      dati_flit_t flit = '0;
+      flit.opcode = DATI_COPY_CANCEL;
+      flit.trk = trk;
+      flit.last = 1;
+      dati_out.push_back(flit);
+    endfunction
+
+    function void comp(nhn_tb_txn txn, rspo_flit_t flit);
+      cstate_e st = state(txn.line);
+      txn.grant = flit.grant;
+      case (txn.op)
+        REQ_CLEAN_UNIQUE: begin
+          if (st == CS_I) begin
+            fail($sformatf(
+                 "%s: CleanUnique of line %h completed without data but the copy is gone",
+                 name(),
+                 txn.line
+                 ));
+          end else begin
+            if (!(flit.grant inside {CS_E, CS_M}))
+              fail($sformatf("%s: CleanUnique granted %s", name(), state_name(flit.grant)));
+            check_own_copy(txn, "CleanUnique");
+            cache[txn.line].st = (st == CS_O || flit.grant == CS_M) ? CS_M : CS_E;
+          end
+          comp_ack(flit.trk);
+        end
+        REQ_MAKE_UNIQUE: begin
+          line_data_t data = fresh_data();
+          if (flit.grant != CS_M)
+            fail($sformatf("%s: MakeUnique granted %s", name(), state_name(flit.grant)));
+          cache[txn.line] = '{st: CS_M, data: data};
+          model.store(txn.line, data);
+          comp_ack(flit.trk);
+        end
+        REQ_EVICT, REQ_CLEAN_SHARED, REQ_CLEAN_INVALID: ;
+        REQ_MAKE_INVALID: model.forget(txn.line);
+        default: fail($sformatf("%s: Comp for opcode %0d", name(), txn.op));
+      endcase
+      finish(txn);
+      owner.check_line(txn.line);
+    endfunction
+
+    function void handle_dato(dato_flit_t flit);
+      nhn_tb_txn txn;
+      if (!by_id.exists(flit.txn_id)) begin
+        fail($sformatf("%s: CompData for unknown txn %0d", name(), flit.txn_id));
+        return;
+      end
+      txn = by_id[flit.txn_id];
+      if (!(txn.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})) begin
+        fail($sformatf("%s: CompData for opcode %0d", name(), txn.op));
+        return;
+      end
+      if (txn.beats == 0) txn.grant = flit.grant;
+      else if (txn.grant != flit.grant)
+        fail($sformatf("%s: CompData beats disagree on grant", name()));
+      txn.data[flit.beat*BeatW+:BeatW] = flit.data;
+      txn.err |= flit.err;
+      txn.data_dirty |= (flit.grant == CS_M);
+      txn.beats++;
+      txn.trk = flit.trk;
+      if (!flit.last) return;
+      if (txn.beats != 2) fail($sformatf("%s: CompData with %0d beats", name(), txn.beats));
+      txn.got_data = 1;
+      line_done(txn);
+    endfunction
+
+    function void line_done(nhn_tb_txn txn);
+      cstate_e st = state(txn.line);
+      line_t   line = txn.line;
+      if (txn.err) begin
+        err_data_count++;
+        if (txn.op != REQ_CLEAN_UNIQUE || st == CS_I) cache.delete(line);
+        comp_ack(txn.trk);
+        finish(txn);
+        return;
+      end
+      case (txn.op)
+        REQ_READ_SHARED: begin
+          if (!(txn.grant inside {CS_S, CS_E}))
+            fail($sformatf("%s: ReadShared granted %s", name(), state_name(txn.grant)));
+        end
+        default: begin
+          if (!(txn.grant inside {CS_E, CS_M}))
+            fail($sformatf("%s: opcode %0d granted %s", name(), txn.op, state_name(txn.grant)));
+        end
+      endcase
+      if (txn.op == REQ_CLEAN_UNIQUE && st != CS_I) begin
+        check_own_copy(txn, "CleanUnique");
+        cache[line].st = (st == CS_O || txn.data_dirty) ? CS_M : txn.grant;
+      end else begin
+        if (txn.data != model.value(line)) begin
+          fail($sformatf(
+               "%s: CompData for line %h (opcode %0d) carries a stale value", name(), line, txn.op
+               ));
+        end
+        install(line, txn.grant, txn.data);
+      end
+      comp_ack(txn.trk);
+      finish(txn);
+      owner.check_line(line);
+    endfunction
+
+    nhn_tb_env owner;
+
+    // one cycle: take the flits of the cycle that ended, then drive the next one
+    function void step(bit req_credit, bit snp_valid, snp_flit_t snp, bit rspi_credit,
+                       bit rspo_valid, rspo_flit_t rspo, bit dati_credit, bit dato_valid,
+                       dato_flit_t dato);
+      nhn_tb_txn txn;
+      bit drop_it;
+
+      // credits from the home
+      if (req_credit) begin
+        if (req_credit_total == 0) first_credit_cycle = now;
+        req_credits++;
+        req_credit_total++;
+        if (req_credits > ReqCredits)
+          fail($sformatf("%s: more than %0d REQ credits", name(), ReqCredits));
+      end
+      if (rspi_credit) begin
+        rspi_credits++;
+        if (rspi_credits > RspInCredits)
+          fail($sformatf("%s: more than %0d RSP_IN credits", name(), RspInCredits));
+      end
+      if (dati_credit) begin
+        dati_credits++;
+        if (dati_credits > DatInCredits)
+          fail($sformatf("%s: more than %0d DAT_IN credits", name(), DatInCredits));
+      end
+
+      // flits from the home
+      if (snp_valid) begin
+        if (snp_given <= 0) fail($sformatf("%s: SNP flit without credit", name()));
+        snp_given--;
+        snp_q.push_back(snp);
+        snp_log.push_back('{flit: snp, cycle: now});
+        if (verbose)
+          $display(
+              "%0d %s SNP op %0d fwd %0d line %h trk %0d to %0d txn %0d",
+              now,
+              name(),
+              snp.opcode,
+              snp.fwd,
+              snp.line,
+              snp.trk,
+              snp.fwd_agent,
+              snp.fwd_txn_id
+          );
+      end
+      if (rspo_valid) begin
+        if (rspo_given <= 0) fail($sformatf("%s: RSP_OUT flit without credit", name()));
+        rspo_given--;
+        rspo_q.push_back(rspo);
+        if (verbose)
+          $display(
+              "%0d %s RSP_OUT op %0d txn %0d trk %0d grant %s err %0d",
+              now,
+              name(),
+              rspo.opcode,
+              rspo.txn_id,
+              rspo.trk,
+              state_name(
+                  rspo.grant
+              ),
+              rspo.err
+          );
+      end
+      if (dato_valid) begin
+        if (dato_given <= 0) fail($sformatf("%s: DAT_OUT flit without credit", name()));
+        dato_given--;
+        dato_q.push_back(dato);
+        if (verbose)
+          $display(
+              "%0d %s DAT_OUT txn %0d trk %0d grant %s beat %0d err %0d",
+              now,
+              name(),
+              dato.txn_id,
+              dato.trk,
+              state_name(
+                  dato.grant
+              ),
+              dato.beat,
+              dato.err
+          );
+      end
+
+      // sink inbound flits
+      if (snp_q.size() > 0 && !hold_snp && !chance(snp_busy_pct)) begin
+        handle_snoop(snp_q.pop_front());
+        snp_owed++;
+      end
+      if (rspo_q.size() > 0 && !chance(rspo_busy_pct)) begin
+        handle_rspo(rspo_q.pop_front());
+        rspo_owed++;
+      end
+      if (dato_q.size() > 0 && !chance(dato_busy_pct)) begin
+        handle_dato(dato_q.pop_front());
+        dato_owed++;
+      end
+
+      // resend retried requests that hold a grant
+      for (int k = 0; k < retry_q.size(); k++) begin
+        if (grants[retry_q[k].qos] > 0) begin
+          grants[retry_q[k].qos]--;
+          retry_q[k].granted = 1;
+          wire_q.push_back(retry_q[k]);
+          retry_q.delete(k);
+          break;
+        end
+      end
+
+      // commit new requests in order, one per cycle
+      for (int k = 0; k < commit_q.size(); k++) begin
+        txn = commit_q[k];
+        if (commit(txn, drop_it)) begin
+          commit_q.delete(k);
+          break;
+        end
+        if (drop_it) begin
+          txn.dropped = 1;
+          txn.done = 1;
+          commit_q.delete(k);
+          break;
+        end
+      end
+
+      clear_outputs();
+
+      // credits back to the home
+      if (snp_owed > 0 && !chance(credit_busy_pct)) begin
+        snp_owed--;
+        snp_given++;
+        snp_credit = 1;
+      end
+      if (rspo_owed > 0 && !chance(credit_busy_pct)) begin
+        rspo_owed--;
+        rspo_given++;
+        rspo_credit = 1;
+      end
+      if (dato_owed > 0 && !chance(credit_busy_pct)) begin
+        dato_owed--;
+        dato_given++;
+        dato_credit = 1;
+      end
+
+      // outbound flits
+      if (req_credits > 0 && !chance(send_busy_pct)) begin
+        foreach (wire_q[k]) begin
+          if (!wire_q[k].hold) begin
+            txn = wire_q[k];
+            wire_q.delete(k);
+            req_credits--;
+            req_valid = 1;
+            req_flit.opcode = txn.op;
+            req_flit.addr = {txn.line, LineOffW'(0)};
+            req_flit.txn_id = txn.id;
+            req_flit.qos = txn.qos;
+            req_flit.granted = txn.granted;
+            txn.sent = 1;
+            txn.send_cycle = now + 1;
+            if (verbose)
+              $display(
+                  "%0d %s REQ op %0d line %h txn %0d qos %0d granted %0d",
+                  now + 1,
+                  name(),
+                  txn.op,
+                  txn.line,
+                  txn.id,
+                  txn.qos,
+                  txn.granted
+              );
+            break;
+          end
+        end
+      end
+      if (rspi_credits > 0 && !chance(send_busy_pct)) begin
+        foreach (rspi_out[k]) begin
+          if (!(rspi_is_snp[k] && hold_snp_resp)) begin
+            rspi_valid = 1;
+            rspi_flit  = rspi_out[k];
+            if (verbose)
+              $display(
+                  "%0d %s RSP_IN op %0d trk %0d kept %s fwded %0d home %0d dirty %0d",
+                  now + 1,
+                  name(),
+                  rspi_flit.opcode,
+                  rspi_flit.trk,
+                  state_name(
+                      rspi_flit.kept
+                  ),
+                  rspi_flit.fwded,
+                  rspi_flit.data_home,
+                  rspi_flit.dirty
+              );
+            rspi_out.delete(k);
+            rspi_is_snp.delete(k);
+            rspi_credits--;
+            break;
+          end
+        end
+      end
+      if (dati_credits > 0 && dati_out.size() > 0 && !chance(send_busy_pct)) begin
+        dati_valid = 1;
+        dati_flit  = dati_out.pop_front();
+        if (verbose)
+          $display(
+              "%0d %s DAT_IN op %0d trk %0d to %0d dirty %0d beat %0d",
+              now + 1,
+              name(),
+              dati_flit.opcode,
+              dati_flit.trk,
+              dati_flit.fwd_agent,
+              dati_flit.dirty,
+              dati_flit.beat
+          );
+        dati_credits--;
+      end
+
+      // keep the cache within its capacity with Evict or a silent drop
+      if (capacity > 0 && cache.size() > capacity) begin
+        while (fill_order.size() > 0) begin
+          line_t victim = fill_order.pop_front();
+          if (cache.exists(victim) && !busy.exists(victim)) begin
+            if (cache[victim].st inside {CS_E, CS_S}) void'(request(REQ_EVICT, victim, '0));
+            else if (is_dirty_state(cache[victim].st))
+              void'(request(REQ_WRITE_BACK_FULL, victim, '0));
+            break;
+          end
+        end
+      end
+    endfunction
+  endclass
+
+  class nhn_tb_env;
+    nhn_tb_ref   model;
+    nhn_tb_agent agents[NumAgents];
+
+    function new();
+      model = new();
+      foreach (agents[a]) begin
+        agents[a] = new(a, model);
+        agents[a].owner = this;
+      end
+    endfunction
+
+    function void reset();
+      foreach (agents[a]) agents[a].reset();
+    endfunction
+
+    // single writer or many readers, counting a copy as gone once an invalidating snoop for it is issued
+    function void check_line(line_t line);
+      int owners = 0;
+      int writers = 0;
+      int copies = 0;
+      string who = "";
+      foreach (agents[a]) begin
+        cstate_e st;
+        if (agents[a].snoop_pending(line, 1)) continue;
+        st = agents[a].state(line);
+        if (agents[a].copy_back.exists(line) && agents[a].copy_back[line].st != CS_I) begin
+          st = agents[a].copy_back[line].st;
+        end
+        if (st == CS_I) continue;
+        copies++;
+        if (st inside {CS_M, CS_E, CS_O}) owners++;
+        if (st inside {CS_M, CS_E}) writers++;
+        who = {who, $sformatf(" %0d:%s", a, state_name(st))};
+      end
+      if (owners > 1 || (writers > 0 && copies > 1)) begin
+        fail($sformatf("single-writer rule broken on line %h:%s", line, who));
+      end
+    endfunction
+
+    function void check_all();
+      bit seen[line_t];
+      foreach (agents[a]) begin
+        foreach (agents[a].cache[line]) begin
+          if (!seen.exists(line)) begin
+            seen[line] = 1;
+            check_line(line);
+          end
+          if (model.latest.exists(
+                  line
+              ) && !agents[a].snoop_pending(
+                  line, 1
+              ) && agents[a].cache[line].data != model.latest[line]) begin
+            fail($sformatf(
+                 "agent %0d holds line %h in %s with a stale value",
+                 a,
+                 line,
+                 state_name(
+                     agents[a].cache[line].st
+                 )
+                 ));
+          end
+        end
+      end
+    endfunction
+
+    function bit idle();
+      foreach (agents[a]) if (!agents[a].idle()) return 0;
+      return 1;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,1158 @@
+package nhn_tb_test_pkg;
+
+  import nhn_cfg_pkg::*;
+  import nhn_pkg::*;
+  import nhn_tb_pkg::*;
+
+  class nhn_tb_tests;
+    virtual nhn_tb_ctrl_if vif;
+    nhn_tb_env env;
+    string test_name;
+
+    function new(virtual nhn_tb_ctrl_if vif, nhn_tb_env env, string test_name);
+      this.vif = vif;
+      this.env = env;
+      this.test_name = test_name;
+    endfunction
+
+    function void traffic();
+      if (traffic_random) random_traffic();
+      if (traffic_stream) stream_traffic();
+    endfunction
+
+    function int unsigned cycle_limit();
+      return test_cycle_limit(test_name);
+    endfunction
+
+    task execute();
+      reset_home(10);
+      run_test(test_name);
+      finish_report();
+    endtask
+
+    task reset_home(int unsigned cycles);
+      @(negedge vif.clk);
+      vif.rst_n = 1'b0;
+      env.model.clear();
+      repeat (cycles) @(negedge vif.clk);
+      vif.rst_n = 1'b1;
+    endtask
+
+    function void finish_report();
+      if (error_count == 0) begin
+        $display("TEST %s PASSED", test_name);
+        $finish;
+      end else begin
+        $display("TEST %s FAILED: %s", test_name, first_error);
+        $fatal(1, "%0d errors", error_count);
+      end
+    endfunction
+
+    bit traffic_random;
+    bit traffic_stream;
+    int unsigned issue_pct = 30;
+    int unsigned max_outstanding = 6;
+
+    // line pools for random traffic
+    line_t hot_lines[$];
+    line_t hot_set_lines[$];
+    line_t pool_lines[$];
+
+    // streaming generator state
+    bit stream_random;
+    bit stream_classes;
+    int unsigned stream_sets;
+    int unsigned stream_tag_base;
+    int unsigned stream_count[NumAgents];
+    bit stream_used[line_t];
+
+    // random traffic
+    function line_t random_line();
+      int unsigned roll = $urandom % 100;
+      if (roll < 40) return hot_lines[$urandom%hot_lines.size()];
+      if (roll < 70) return hot_set_lines[$urandom%hot_set_lines.size()];
+      return pool_lines[$urandom%pool_lines.size()];
+    endfunction
+
+    function req_op_e random_op(cstate_e st, output bit local_only);
+      int unsigned roll = $urandom % 100;
+      local_only = 0;
+      case (st)
+        CS_I: begin
+          if (roll < 45) return REQ_READ_SHARED;
+          if (roll < 75) return REQ_READ_UNIQUE;
+          if (roll < 80) return REQ_MAKE_UNIQUE;
+          if (roll < 87) return REQ_CLEAN_SHARED;
+          if (roll < 96) return REQ_CLEAN_INVALID;
+          return REQ_MAKE_INVALID;
+        end
+        CS_S: begin
+          if (roll < 40) return REQ_CLEAN_UNIQUE;
+          if (roll < 50) return REQ_READ_UNIQUE;
+          if (roll < 58) return REQ_MAKE_UNIQUE;
+          if (roll < 85) return REQ_EVICT;
+          if (roll < 92) return REQ_CLEAN_SHARED;
+          local_only = 1;
+          return REQ_EVICT;
+        end
+        CS_E: begin
+          if (roll < 45) begin
+            local_only = 1;
+            return REQ_READ_SHARED;
+          end
+          if (roll < 65) return REQ_EVICT;
+          if (roll < 73) return REQ_WRITE_BACK_FULL;
+          if (roll < 90) return REQ_CLEAN_SHARED;
+          local_only = 1;
+          return REQ_EVICT;
+        end
+        CS_M: begin
+          if (roll < 40) begin
+            local_only = 1;
+            return REQ_READ_SHARED;
+          end
+          if (roll < 80) return REQ_WRITE_BACK_FULL;
+          return REQ_WRITE_CLEAN_FULL;
+        end
+        default: begin
+          if (roll < 40) return REQ_CLEAN_UNIQUE;
+          if (roll < 50) return REQ_MAKE_UNIQUE;
+          if (roll < 80) return REQ_WRITE_BACK_FULL;
+          return REQ_WRITE_CLEAN_FULL;
+        end
+      endcase
+    endfunction
+
+    function void random_traffic();
+      foreach (env.agents[a]) begin
+        nhn_tb_agent agent = env.agents[a];
+        line_t line;
+        cstate_e st;
+        req_op_e op;
+        bit local_only;
+        if (!chance(
+                issue_pct
+            ) || agent.commit_q.size() > 0 || agent.outstanding() >= int'(max_outstanding))
+          continue;
+        line = random_line();
+        if (agent.line_busy(line)) continue;
+        st = agent.state(line);
+        op = random_op(st, local_only);
+        if (local_only) begin
+          // a store into M or E, or a silent drop of a clean line
+          if (op == REQ_READ_SHARED) void'(agent.store(line));
+          else void'(agent.drop(line));
+        end else begin
+          void'(agent.request(op, line, class_t'($urandom % NumClasses)));
+        end
+      end
+    endfunction
+
+    // streaming ReadShared misses to fresh lines
+    function line_t stream_line(int a);
+      line_t line;
+      int unsigned index;
+      do begin
+        if (stream_random) begin
+          index = ($urandom % 32'h0001_0000) * NumAgents + a;
+          line = make_line(tag_t'(stream_tag_base + index / stream_sets),
+                           set_t'($urandom % stream_sets));
+        end else begin
+          index = stream_count[a] * NumAgents + a;
+          stream_count[a]++;
+          line =
+              make_line(tag_t'(stream_tag_base + index / stream_sets), set_t'(index % stream_sets));
+        end
+      end while (stream_used.exists(
+          line
+      ));
+      stream_used[line] = 1;
+      return line;
+    endfunction
+
+    function void stream_traffic();
+      foreach (env.agents[a]) begin
+        nhn_tb_agent agent = env.agents[a];
+        if (agent.commit_q.size() + agent.wire_q.size() < 2) begin
+          void'(agent.request(REQ_READ_SHARED, stream_line(a),
+                              stream_classes ? class_t'(a % NumClasses) : '0));
+        end
+      end
+    endfunction
+
+    int snoop_mark[NumAgents];
+    longint unsigned mark_cycle;
+
+    function int unsigned test_cycle_limit(string name);
+      if (name.len() > 5 && name.substr(0, 4) == "tput_") return 120000;
+      if (name.len() >= 6 && name.substr(0, 5) == "random") return 150000;
+      if (name == "wb_stream") return 60000;
+      return 40000;
+    endfunction
+
+    function line_t line_at(int unsigned set, int unsigned tag);
+      return make_line(tag_t'(tag), set_t'(set));
+    endfunction
+
+    function nhn_tb_txn issue(int a, req_op_e op, line_t line, class_t qos = '0, bit hold = 0);
+      return env.agents[a].request(op, line, qos, hold);
+    endfunction
+
+    task wait_cycles(int unsigned count);
+      repeat (count) @(posedge vif.clk);
+    endtask
+
+    task wait_init();
+      int unsigned waited = 0;
+      forever begin
+        bit ready = 1;
+        foreach (env.agents[a]) if (env.agents[a].req_credit_total == 0) ready = 0;
+        if (ready) break;
+        if (waited > 6000) begin
+          fail("no REQ credit within 6000 cycles of reset");
+          finish_report();
+        end
+        @(posedge vif.clk);
+        waited++;
+      end
+      wait_cycles(4);
+    endtask
+
+    task wait_done(nhn_tb_txn txn, int unsigned limit = 5000);
+      int unsigned waited = 0;
+      while (!txn.done) begin
+        if (waited > limit) begin
+          fail($sformatf(
+               "agent %0d opcode %0d line %h not complete after %0d cycles",
+               txn.agent,
+               txn.op,
+               txn.line,
+               limit
+               ));
+          finish_report();
+        end
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (txn.dropped)
+        fail($sformatf(
+             "agent %0d opcode %0d line %h broke an agent rule", txn.agent, txn.op, txn.line));
+      @(posedge vif.clk);
+    endtask
+
+    task run(int a, req_op_e op, line_t line, output nhn_tb_txn txn);
+      txn = issue(a, op, line);
+      wait_done(txn);
+    endtask
+
+    task wait_quiet(int unsigned limit);
+      int unsigned waited = 0;
+      while (!env.idle()) begin
+        if (waited > limit) begin
+          fail($sformatf("transactions still outstanding after %0d cycles", limit));
+          foreach (env.agents[a]) begin
+            foreach (env.agents[a].busy[line]) begin
+              $display("  agent %0d opcode %0d line %h sent %0d", a, env.agents[a].busy[line].op,
+                       line, env.agents[a].busy[line].sent);
+            end
+          end
+          finish_report();
+        end
+        @(posedge vif.clk);
+        waited++;
+      end
+    endtask
+
+    // memory writes have landed once no AW is open and none arrives for a while
+    task wait_memory(int unsigned quiet);
+      int unsigned still = 0;
+      int unsigned last = mem_aw_count;
+      int unsigned waited = 0;
+      while (still < quiet) begin
+        if (mem_aw_count != last || mem_aw_lines.size() != 0) still = 0;
+        else still++;
+        last = mem_aw_count;
+        if (waited++ > 20000) begin
+          fail("memory writes still open after 20000 cycles");
+          finish_report();
+        end
+        @(posedge vif.clk);
+      end
+    endtask
+
+    function void expect_state(int a, line_t line, cstate_e st, string what);
+      cstate_e seen = env.agents[a].state(line);
+      if (seen != st) begin
+        fail($sformatf(
+             "%s: agent %0d holds line %h in %s, expected %s",
+             what,
+             a,
+             line,
+             state_name(
+                 seen
+             ),
+             state_name(
+                 st
+             )
+             ));
+      end
+    endfunction
+
+    function void expect_grant(nhn_tb_txn txn, cstate_e st, bit with_data, string what);
+      if (txn.grant != st) begin
+        fail($sformatf(
+             "%s: agent %0d granted %s, expected %s",
+             what,
+             txn.agent,
+             state_name(
+                 txn.grant
+             ),
+             state_name(
+                 st
+             )
+             ));
+      end
+      if (txn.got_data != with_data) begin
+        fail($sformatf(
+             "%s: agent %0d completion %s data", what, txn.agent, with_data ? "without" : "with"));
+      end
+    endfunction
+
+    function void mark_snoops(line_t line);
+      foreach (env.agents[a]) snoop_mark[a] = env.agents[a].snoops_seen(line);
+      mark_cycle = now;
+    endfunction
+
+    // exactly the agents in the mask got a snoop for the line since the mark
+    function void expect_snoops(line_t line, agent_mask_t targets, string what);
+      foreach (env.agents[a]) begin
+        int fresh = env.agents[a].snoops_seen(line) - snoop_mark[a];
+        if (targets[a] && fresh == 0) fail($sformatf("%s: agent %0d was not snooped", what, a));
+        if (!targets[a] && fresh != 0) fail($sformatf("%s: agent %0d was snooped", what, a));
+      end
+    endfunction
+
+    function bit snooped_with(int a, line_t line, snp_op_e op, bit fwd);
+      foreach (env.agents[a].snp_log[k]) begin
+        snp_rec_t rec = env.agents[a].snp_log[k];
+        if (rec.cycle >= mark_cycle && rec.flit.line == line && rec.flit.opcode == op && rec.flit.fwd == fwd)
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    function agent_mask_t mask(int a0, int a1 = -1, int a2 = -1, int a3 = -1);
+      agent_mask_t value = '0;
+      if (a0 >= 0) value[a0] = 1'b1;
+      if (a1 >= 0) value[a1] = 1'b1;
+      if (a2 >= 0) value[a2] = 1'b1;
+      if (a3 >= 0) value[a3] = 1'b1;
+      return value;
+    endfunction
+
+    // back-invalidation snoops for a set since the mark
+    function void evicted_lines(int unsigned set, output line_t lines[$]);
+      bit seen[line_t];
+      lines.delete();
+      foreach (env.agents[a]) begin
+        foreach (env.agents[a].snp_log[k]) begin
+          snp_rec_t rec = env.agents[a].snp_log[k];
+          if (rec.cycle >= mark_cycle && rec.flit.opcode == SNP_CLEAN_INVALID && line_set(
+                  rec.flit.line
+              ) == set_t'(set) && !seen.exists(
+                  rec.flit.line
+              )) begin
+            seen[rec.flit.line] = 1;
+            lines.push_back(rec.flit.line);
+          end
+        end
+      end
+    endfunction
+
+    task wait_snoop(int a, line_t line);
+      int unsigned waited = 0;
+      while (!env.agents[a].snoop_pending(
+          line, 0
+      )) begin
+        if (waited++ > 3000) begin
+          fail($sformatf("agent %0d never snooped for line %h", a, line));
+          finish_report();
+        end
+        @(posedge vif.clk);
+      end
+    endtask
+
+    function void report_target(string name, real value, real limit, bit at_most);
+      $display("TARGET %s %0.3f %0.3f", name, value, limit);
+      if (at_most ? value > limit : value < limit)
+        fail($sformatf("target %s missed: %0.3f against %0.3f", name, value, limit));
+    endfunction
+
+    // stop traffic, write back every dirty line and compare memory with the model
+    task finish_traffic();
+      traffic_random = 0;
+      traffic_stream = 0;
+      foreach (env.agents[a]) begin
+        env.agents[a].capacity = 0;
+        env.agents[a].hold_snp = 0;
+        env.agents[a].hold_snp_resp = 0;
+        foreach (env.agents[a].wire_q[k]) env.agents[a].wire_q[k].hold = 0;
+      end
+      mem_hold_aw = 0;
+      wait_quiet(30000);
+      foreach (env.agents[a]) begin
+        foreach (env.agents[a].cache[line]) begin
+          if (is_dirty_state(env.agents[a].cache[line].st))
+            void'(issue(a, REQ_WRITE_BACK_FULL, line));
+        end
+      end
+      wait_quiet(30000);
+      wait_memory(400);
+      foreach (env.model.latest[line]) begin
+        if (mem_read(line) != env.model.latest[line])
+          fail($sformatf("memory holds a stale value for line %h", line));
+      end
+      env.check_all();
+    endtask
+
+    task test_smoke();
+      nhn_tb_txn txn;
+      line_t line = line_at(5, 11);
+      wait_init();
+      run(0, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_E, 1, "ReadShared miss");
+      run(1, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_S, 1, "ReadShared of an E line");
+      expect_state(0, line, CS_S, "owner after forwarding");
+      void'(env.agents[1].drop(line));
+      finish_traffic();
+    endtask
+
+    task test_read_states();
+      nhn_tb_txn txn;
+      line_t line;
+      wait_init();
+
+      // miss, then a forward from E, then memory behind a clean pointer owner
+      line = line_at(20, 1);
+      mark_snoops(line);
+      run(0, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_E, 1, "ReadShared miss");
+      expect_snoops(line, '0, "ReadShared miss");
+      mark_snoops(line);
+      run(1, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_S, 1, "ReadShared of U");
+      expect_snoops(line, mask(0), "ReadShared of U");
+      if (!snooped_with(0, line, SNP_SHARED, 1))
+        fail("ReadShared of U: owner not sent SnpShared with forward");
+      expect_state(0, line, CS_S, "ReadShared of U");
+      mark_snoops(line);
+      run(2, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_S, 1, "ReadShared of O with clean owner");
+      expect_snoops(line, SfPairVector ? mask(0) : mask(0, 1), "ReadShared of O with clean owner");
+
+      // the third holder puts the entry in vector mode, or the exact vector
+      mark_snoops(line);
+      run(3, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_S, 1, "ReadShared of a vector entry");
+      expect_snoops(line, mask(0, 1, 2), "ReadShared of a vector entry");
+
+      // ReadUnique from S returns the entry to one exact holder
+      mark_snoops(line);
+      run(0, REQ_READ_UNIQUE, line, txn);
+      expect_grant(txn, CS_E, 1, "ReadUnique from S over a vector");
+      expect_snoops(line, mask(1, 2, 3), "ReadUnique from S over a vector");
+      expect_state(1, line, CS_I, "ReadUnique from S over a vector");
+      expect_state(3, line, CS_I, "ReadUnique from S over a vector");
+      mark_snoops(line);
+      run(1, REQ_READ_SHARED, line, txn);
+      expect_snoops(line, mask(0), "ReadShared after the switch back");
+      expect_grant(txn, CS_S, 1, "ReadShared after the switch back");
+
+      // ReadUnique of a line held E elsewhere
+      line = line_at(21, 1);
+      run(0, REQ_READ_UNIQUE, line, txn);
+      expect_grant(txn, CS_E, 1, "ReadUnique miss");
+      mark_snoops(line);
+      run(1, REQ_READ_UNIQUE, line, txn);
+      expect_grant(txn, CS_E, 1, "ReadUnique of U");
+      expect_snoops(line, mask(0), "ReadUnique of U");
+      if (!snooped_with(0, line, SNP_UNIQUE, 1))
+        fail("ReadUnique of U: owner not sent SnpUnique with forward");
+      expect_state(0, line, CS_I, "ReadUnique of U");
+
+      // an S entry in pointer mode; the exact vector stays O without the evicted bit
+      line = line_at(22, 1);
+      run(0, REQ_READ_SHARED, line, txn);
+      run(1, REQ_READ_SHARED, line, txn);
+      run(0, REQ_EVICT, line, txn);
+      mark_snoops(line);
+      run(2, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_S, 1, "ReadShared of S");
+      expect_snoops(line, SfPairVector ? '0 : mask(1), "ReadShared of S");
+      mark_snoops(line);
+      run(3, REQ_READ_UNIQUE, line, txn);
+      expect_grant(txn, CS_E, 1, "ReadUnique of S");
+      expect_snoops(line, mask(1, 2), "ReadUnique of S");
+      if (!snooped_with(1, line, SNP_UNIQUE, !SfPairVector))
+        fail("ReadUnique of S: sharer sent the wrong SnpUnique");
+      finish_traffic();
+    endtask
+
+    task test_direct_transfer();
+      nhn_tb_txn txn;
+      line_t line;
+      wait_init();
+
+      // from M, then from O behind a vector
+      line = line_at(30, 1);
+      run(0, REQ_READ_UNIQUE, line, txn);
+      if (!env.agents[0].store(line)) fail("store into E refused");
+      run(1, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_S, 1, "forward from M");
+      expect_state(0, line, CS_O, "forward from M");
+      run(2, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_S, 1, "forward from O");
+      expect_state(0, line, CS_O, "forward from O");
+      mark_snoops(line);
+      run(3, REQ_READ_UNIQUE, line, txn);
+      expect_grant(txn, CS_M, 1, "ReadUnique forward from O");
+      expect_snoops(line, mask(0, 1, 2), "ReadUnique forward from O");
+      foreach (env.agents[a]) if (a < 3) expect_state(a, line, CS_I, "ReadUnique forward from O");
+
+      // from E
+      line = line_at(31, 1);
+      run(0, REQ_READ_UNIQUE, line, txn);
+      run(1, REQ_READ_UNIQUE, line, txn);
+      expect_grant(txn, CS_E, 1, "forward from E");
+
+      // from O with a pointer owner
+      line = line_at(32, 1);
+      run(0, REQ_READ_UNIQUE, line, txn);
+      void'(env.agents[0].store(line));
+      run(1, REQ_READ_SHARED, line, txn);
+      mark_snoops(line);
+      run(2, REQ_READ_UNIQUE, line, txn);
+      expect_grant(txn, CS_M, 1, "ReadUnique of pointer O");
+      if (!snooped_with(0, line, SNP_UNIQUE, 1))
+        fail("ReadUnique of pointer O: owner not forwarded");
+      if (!snooped_with(1, line, SNP_UNIQUE, !SfPairVector))
+        fail("ReadUnique of O: sharer not invalidated");
+
+      // a forwarding snoop that finds a silently dropped E line
+      line = line_at(33, 1);
+      run(0, REQ_READ_SHARED, line, txn);
+      void'(env.agents[0].drop(line));
+      run(1, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_S, 1, "forward miss, ReadShared");
+      line = line_at(34, 1);
+      run(0, REQ_READ_UNIQUE, line, txn);
+      void'(env.agents[0].drop(line));
+      run(1, REQ_READ_UNIQUE, line, txn);
+      expect_grant(txn, CS_E, 1, "forward miss, ReadUnique");
+      finish_traffic();
+    endtask
+
+    task test_upgrade();
+      nhn_tb_txn txn;
+      line_t line;
+      wait_init();
+
+      // CleanUnique from S, exactly listed
+      line = line_at(40, 1);
+      run(0, REQ_READ_SHARED, line, txn);
+      run(1, REQ_READ_SHARED, line, txn);
+      mark_snoops(line);
+      run(0, REQ_CLEAN_UNIQUE, line, txn);
+      expect_grant(txn, CS_E, 0, "CleanUnique from S");
+      expect_snoops(line, mask(1), "CleanUnique from S");
+      if (!snooped_with(1, line, SNP_MAKE_INVALID, 0))
+        fail("CleanUnique from S: sharer not sent SnpMakeInvalid");
+      expect_state(0, line, CS_E, "CleanUnique from S");
+
+      // CleanUnique from O goes to M
+      line = line_at(41, 1);
+      run(0, REQ_READ_UNIQUE, line, txn);
+      void'(env.agents[0].store(line));
+      run(1, REQ_READ_SHARED, line, txn);
+      run(0, REQ_CLEAN_UNIQUE, line, txn);
+      expect_state(0, line, CS_M, "CleanUnique from O");
+      expect_state(1, line, CS_I, "CleanUnique from O");
+
+      // CleanUnique from S while another agent owns the line dirty
+      line = line_at(42, 1);
+      run(0, REQ_READ_UNIQUE, line, txn);
+      void'(env.agents[0].store(line));
+      run(1, REQ_READ_SHARED, line, txn);
+      run(1, REQ_CLEAN_UNIQUE, line, txn);
+      expect_state(1, line, CS_M, "CleanUnique beside a dirty owner");
+      expect_state(0, line, CS_I, "CleanUnique beside a dirty owner");
+
+      // MakeUnique from I
+      line = line_at(43, 1);
+      run(0, REQ_READ_SHARED, line, txn);
+      run(1, REQ_READ_SHARED, line, txn);
+      mark_snoops(line);
+      run(2, REQ_MAKE_UNIQUE, line, txn);
+      expect_grant(txn, CS_M, 0, "MakeUnique");
+      expect_snoops(line, mask(0, 1), "MakeUnique");
+      expect_state(0, line, CS_I, "MakeUnique");
+      run(3, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_S, 1, "ReadShared after MakeUnique");
+      finish_traffic();
+    endtask
+
+    task test_copy_back();
+      nhn_tb_txn txn;
+      line_t line;
+      wait_init();
+
+      // WriteBackFull from M, then a miss that snoops nobody
+      line = line_at(50, 1);
+      run(0, REQ_READ_UNIQUE, line, txn);
+      void'(env.agents[0].store(line));
+      run(0, REQ_WRITE_BACK_FULL, line, txn);
+      wait_memory(200);
+      if (mem_read(line) != env.model.value(line)) fail("WriteBackFull: memory not written");
+      mark_snoops(line);
+      run(1, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_E, 1, "ReadShared after WriteBackFull");
+      expect_snoops(line, '0, "ReadShared after WriteBackFull");
+
+      // WriteCleanFull keeps an E copy that is still listed
+      line = line_at(51, 1);
+      run(2, REQ_READ_UNIQUE, line, txn);
+      void'(env.agents[2].store(line));
+      run(2, REQ_WRITE_CLEAN_FULL, line, txn);
+      expect_state(2, line, CS_E, "WriteCleanFull");
+      wait_memory(200);
+      if (mem_read(line) != env.model.value(line)) fail("WriteCleanFull: memory not written");
+      mark_snoops(line);
+      run(3, REQ_READ_SHARED, line, txn);
+      expect_snoops(line, mask(2), "ReadShared after WriteCleanFull");
+
+      // WriteBackFull from O leaves a clean S entry
+      line = line_at(52, 1);
+      run(0, REQ_READ_UNIQUE, line, txn);
+      void'(env.agents[0].store(line));
+      run(1, REQ_READ_SHARED, line, txn);
+      run(0, REQ_WRITE_BACK_FULL, line, txn);
+      mark_snoops(line);
+      run(2, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_S, 1, "ReadShared after WriteBackFull from O");
+      expect_snoops(line, SfPairVector ? '0 : mask(1), "ReadShared after WriteBackFull from O");
+
+      // Evict removes the only holder
+      line = line_at(53, 1);
+      run(0, REQ_READ_SHARED, line, txn);
+      run(0, REQ_EVICT, line, txn);
+      mark_snoops(line);
+      run(1, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_E, 1, "ReadShared after Evict");
+      expect_snoops(line, '0, "ReadShared after Evict");
+
+      // CleanInvalid and MakeInvalid from a non-holder
+      line = line_at(54, 1);
+      run(0, REQ_READ_UNIQUE, line, txn);
+      void'(env.agents[0].store(line));
+      run(1, REQ_CLEAN_INVALID, line, txn);
+      expect_state(0, line, CS_I, "CleanInvalid");
+      wait_memory(200);
+      if (mem_read(line) != env.model.value(line)) fail("CleanInvalid: dirty data not written");
+      run(0, REQ_READ_UNIQUE, line, txn);
+      void'(env.agents[0].store(line));
+      run(1, REQ_MAKE_INVALID, line, txn);
+      expect_state(0, line, CS_I, "MakeInvalid");
+      run(2, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_E, 1, "ReadShared after MakeInvalid");
+      finish_traffic();
+    endtask
+
+    // the copy-back is committed while the snoop waits in the agent
+    task crossing(int holder, int other, req_op_e copy_op, req_op_e other_op, line_t line,
+                  output nhn_tb_txn copy_txn, output nhn_tb_txn other_txn);
+      env.agents[holder].hold_snp = 1;
+      other_txn = issue(other, other_op, line);
+      wait_snoop(holder, line);
+      copy_txn = issue(holder, copy_op, line);
+      while (!copy_txn.sent) @(posedge vif.clk);
+      wait_cycles(12);
+      env.agents[holder].hold_snp = 0;
+      wait_done(other_txn);
+      wait_done(copy_txn);
+    endtask
+
+    task test_crossing();
+      nhn_tb_txn txn;
+      nhn_tb_txn copy_txn;
+      line_t line;
+      wait_init();
+
+      // WriteBackFull against SnpUnique
+      line = line_at(60, 1);
+      run(0, REQ_READ_UNIQUE, line, txn);
+      void'(env.agents[0].store(line));
+      crossing(0, 1, REQ_WRITE_BACK_FULL, REQ_READ_UNIQUE, line, copy_txn, txn);
+      expect_grant(txn, CS_M, 1, "WriteBackFull crossing SnpUnique");
+      expect_state(0, line, CS_I, "WriteBackFull crossing SnpUnique");
+      wait_memory(100);
+      if (mem_aw_total.exists(line))
+        fail("WriteBackFull crossing SnpUnique: cancelled copy-back was written");
+      mark_snoops(line);
+      run(2, REQ_READ_SHARED, line, txn);
+      expect_snoops(line, mask(1), "ReadShared after the crossing");
+
+      // WriteCleanFull against SnpUnique
+      line = line_at(61, 1);
+      run(2, REQ_READ_UNIQUE, line, txn);
+      void'(env.agents[2].store(line));
+      crossing(2, 3, REQ_WRITE_CLEAN_FULL, REQ_READ_UNIQUE, line, copy_txn, txn);
+      expect_grant(txn, CS_M, 1, "WriteCleanFull crossing SnpUnique");
+      expect_state(2, line, CS_I, "WriteCleanFull crossing SnpUnique");
+      wait_memory(100);
+      if (mem_aw_total.exists(line))
+        fail("WriteCleanFull crossing SnpUnique: cancelled copy-back was written");
+
+      // WriteCleanFull against a forwarding SnpShared: the copy-back still writes
+      line = line_at(62, 1);
+      run(0, REQ_READ_UNIQUE, line, txn);
+      void'(env.agents[0].store(line));
+      crossing(0, 1, REQ_WRITE_CLEAN_FULL, REQ_READ_SHARED, line, copy_txn, txn);
+      expect_grant(txn, CS_S, 1, "WriteCleanFull crossing SnpShared");
+      expect_state(0, line, CS_S, "WriteCleanFull crossing SnpShared");
+      wait_memory(200);
+      if (mem_read(line) != env.model.value(line))
+        fail("WriteCleanFull crossing SnpShared: memory not written");
+
+      // Evict against SnpUnique: the snoop misses and memory supplies the line
+      line = line_at(63, 1);
+      run(0, REQ_READ_SHARED, line, txn);
+      crossing(0, 1, REQ_EVICT, REQ_READ_UNIQUE, line, copy_txn, txn);
+      expect_grant(txn, CS_E, 1, "Evict crossing SnpUnique");
+      mark_snoops(line);
+      run(2, REQ_READ_SHARED, line, txn);
+      expect_snoops(line, mask(1), "ReadShared after the Evict crossing");
+      finish_traffic();
+    endtask
+
+    // every way but one is pinned by a live transaction, so the victim is known
+    task test_victim_pinned();
+      nhn_tb_txn txn;
+      nhn_tb_txn pins[$];
+      line_t victims[$];
+      line_t line;
+      int unsigned set = 9;
+      wait_init();
+      for (int way = 0; way < SfWays; way++) run(1, REQ_READ_SHARED, line_at(set, 1 + way), txn);
+      env.agents[1].hold_snp_resp = 1;
+      for (int way = 0; way < SfWays - 1; way++)
+        pins.push_back(issue(2, REQ_READ_SHARED, line_at(set, 1 + way)));
+      while (pins[SfWays-2].sent == 0) @(posedge vif.clk);
+      wait_cycles(100);
+      mark_snoops(line_at(set, 1));
+      run(3, REQ_READ_SHARED, line_at(set, 1 + SfWays), txn);
+      expect_grant(txn, CS_E, 1, "miss into a pinned set");
+      wait_cycles(50);
+      evicted_lines(set, victims);
+      if (victims.size() != 1 || victims[0] != line_at(set, SfWays)) begin
+        fail($sformatf(
+             "miss into a pinned set: %0d back-invalidations, first line %h, expected line %h",
+             victims.size(),
+             victims.size() > 0 ? victims[0] : '0,
+             line_at(
+                 set, SfWays
+             )
+             ));
+      end
+      env.agents[1].hold_snp_resp = 0;
+      foreach (pins[k]) wait_done(pins[k]);
+
+      // large build: a pointer-mode way is preferred, and here it is the one in flight
+      if (SfPairVector) begin
+        set = 10;
+        run(1, REQ_READ_SHARED, line_at(set, 1), txn);
+        for (int way = 1; way < SfWays; way++) begin
+          line = line_at(set, 1 + way);
+          run(3, REQ_READ_SHARED, line, txn);
+          run(7, REQ_READ_SHARED, line, txn);
+          run(11, REQ_READ_SHARED, line, txn);
+        end
+        env.agents[1].hold_snp_resp = 1;
+        pins.delete();
+        pins.push_back(issue(2, REQ_READ_SHARED, line_at(set, 1)));
+        while (env.agents[1].snoops_seen(line_at(set, 1)) == 0) @(posedge vif.clk);
+        wait_cycles(20);
+        mark_snoops(line_at(set, 1));
+        run(13, REQ_READ_SHARED, line_at(set, 1 + SfWays), txn);
+        wait_cycles(50);
+        evicted_lines(set, victims);
+        if (victims.size() != 1 || victims[0] == line_at(set, 1)) begin
+          fail($sformatf(
+               "preferred victim in flight: %0d back-invalidations, first line %h",
+               victims.size(),
+               victims.size() > 0 ? victims[0] : '0
+               ));
+        end else begin
+          expect_state(3, victims[0], CS_I, "back-invalidation of a vector way");
+          expect_state(7, victims[0], CS_I, "back-invalidation of a vector way");
+        end
+        env.agents[1].hold_snp_resp = 0;
+        wait_done(pins[0]);
+      end
+      finish_traffic();
+    endtask
+
+    task test_all_pinned();
+      nhn_tb_txn txn;
+      nhn_tb_txn pins[$];
+      line_t victims[$];
+      int unsigned set = 11;
+      wait_init();
+      for (int way = 0; way < SfWays; way++) run(1, REQ_READ_SHARED, line_at(set, 1 + way), txn);
+      env.agents[1].hold_snp = 1;
+      for (int way = 0; way < SfWays; way++)
+        pins.push_back(issue(2, REQ_READ_SHARED, line_at(set, 1 + way)));
+      while (pins[SfWays-1].sent == 0) @(posedge vif.clk);
+      wait_cycles(100);
+      mark_snoops(line_at(set, 1));
+      txn = issue(3, REQ_READ_SHARED, line_at(set, 1 + SfWays));
+      wait_cycles(400);
+      if (txn.done) fail("miss into a fully pinned set completed while every way was pinned");
+      evicted_lines(set, victims);
+      if (victims.size() != 0) fail("fully pinned set: a pinned way was back-invalidated");
+      env.agents[1].hold_snp = 0;
+      wait_done(txn);
+      expect_grant(txn, CS_E, 1, "replayed miss");
+      foreach (pins[k]) wait_done(pins[k]);
+      finish_traffic();
+    endtask
+
+    // design review R1: CleanUnique must not trust a vector bit set through another agent
+    task test_r1_clean_unique();
+      nhn_tb_txn txn;
+      nhn_tb_txn upgrade;
+      line_t line = line_at(70, 1);
+      int requester = SfPairVector ? 4 : 0;
+      int partner = requester + 1;
+      int second = SfPairVector ? 8 : 2;
+      int third = SfPairVector ? 12 : -1;
+      int cleaner = SfPairVector ? 0 : 3;
+      wait_init();
+      run(requester, REQ_READ_SHARED, line, txn);
+      run(second, REQ_READ_SHARED, line, txn);
+      if (third >= 0) run(third, REQ_READ_SHARED, line, txn);
+      upgrade = issue(requester, REQ_CLEAN_UNIQUE, line, '0, 1);
+      while (upgrade.commit_cycle == 0) @(posedge vif.clk);
+      run(cleaner, REQ_CLEAN_INVALID, line, txn);
+      expect_state(requester, line, CS_I, "CleanInvalid under a pending CleanUnique");
+      run(partner, REQ_READ_SHARED, line, txn);
+      run(second, REQ_READ_SHARED, line, txn);
+      if (third >= 0) run(third, REQ_READ_SHARED, line, txn);
+      upgrade.hold = 0;
+      wait_done(upgrade);
+      if (!upgrade.got_data) fail("CleanUnique of a lost line completed without data");
+      expect_state(requester, line, CS_E, "CleanUnique answered as ReadUnique");
+      expect_state(partner, line, CS_I, "CleanUnique answered as ReadUnique");
+      finish_traffic();
+    endtask
+
+    // design review R2: the owner answers after the CompAck, with a request chained behind
+    task test_r2_late_response();
+      nhn_tb_txn txn;
+      nhn_tb_txn reader;
+      nhn_tb_txn writer;
+      line_t line = line_at(80, 1);
+      wait_init();
+      run(0, REQ_READ_UNIQUE, line, txn);
+      void'(env.agents[0].store(line));
+      env.agents[0].hold_snp_resp = 1;
+      reader = issue(1, REQ_READ_SHARED, line);
+      wait_done(reader);
+      writer = issue(2, REQ_READ_UNIQUE, line);
+      wait_cycles(100);
+      if (writer.done) fail("chained ReadUnique completed before the owner's snoop response");
+      env.agents[0].hold_snp_resp = 0;
+      wait_done(writer);
+      expect_grant(writer, CS_M, 1, "chained ReadUnique after a late response");
+      mark_snoops(line);
+      run(3, REQ_READ_SHARED, line, txn);
+      expect_snoops(line, mask(2), "ReadShared after the chained ReadUnique");
+      expect_grant(txn, CS_S, 1, "ReadShared after the chained ReadUnique");
+      finish_traffic();
+    endtask
+
+    // design review R4: WriteCleanFull then CleanShared leaves memory current
+    task test_r4_clean_shared();
+      nhn_tb_txn txn;
+      line_t line = line_at(90, 1);
+      wait_init();
+      run(0, REQ_READ_UNIQUE, line, txn);
+      void'(env.agents[0].store(line));
+      run(0, REQ_WRITE_CLEAN_FULL, line, txn);
+      run(0, REQ_CLEAN_SHARED, line, txn);
+      wait_memory(200);
+      if (mem_read(line) != env.model.value(line))
+        fail("WriteCleanFull then CleanShared: memory is stale");
+      line = line_at(91, 1);
+      run(0, REQ_READ_UNIQUE, line, txn);
+      void'(env.agents[0].store(line));
+      run(1, REQ_READ_SHARED, line, txn);
+      mark_snoops(line);
+      run(1, REQ_CLEAN_SHARED, line, txn);
+      if (!snooped_with(0, line, SNP_CLEAN_SHARED, 0))
+        fail("CleanShared: dirty owner not sent SnpCleanShared");
+      expect_state(0, line, CS_S, "CleanShared of an O line");
+      wait_memory(200);
+      if (mem_read(line) != env.model.value(line))
+        fail("CleanShared of an O line: memory is stale");
+      finish_traffic();
+    endtask
+
+    // design review R5: a read must wait for a write held by AW backpressure
+    task test_r5_write_held();
+      nhn_tb_txn txn;
+      nhn_tb_txn reader;
+      nhn_tb_txn other;
+      line_t line = line_at(100, 1);
+      longint unsigned held_from;
+      wait_init();
+      run(0, REQ_READ_UNIQUE, line, txn);
+      void'(env.agents[0].store(line));
+      mem_hold_aw = 1;
+      held_from   = now;
+      run(0, REQ_WRITE_BACK_FULL, line, txn);
+      reader = issue(1, REQ_READ_SHARED, line);
+      other  = issue(2, REQ_READ_SHARED, line_at(101, 1));
+      wait_done(other);
+      wait_cycles(300);
+      if (reader.done) fail("ReadShared completed while the write of its line was held");
+      if (mem_ar_cycle.exists(line) && mem_ar_cycle[line] > held_from)
+        fail("AR issued while the write was held");
+      mem_hold_aw = 0;
+      wait_done(reader);
+      finish_traffic();
+    endtask
+
+    // design review R12: write-back streaming rate and writes in flight
+    task test_wb_stream();
+      nhn_tb_txn txn;
+      int unsigned per_agent = (NumAgents > 4) ? 16 : 32;
+      int unsigned lines = per_agent * NumAgents;
+      longint unsigned start;
+      real rate;
+      mem_fixed = 1;
+      wait_init();
+      foreach (env.agents[a])
+        for (int k = 0; k < int'(per_agent); k++)
+          void'(issue(a, REQ_READ_UNIQUE, line_at(k * NumAgents + a, 3)));
+      wait_quiet(40000);
+      foreach (env.agents[a]) foreach (env.agents[a].cache[line]) void'(env.agents[a].store(line));
+      mem_writes_pending_max = 0;
+      start = now;
+      foreach (env.agents[a])
+        foreach (env.agents[a].cache[line]) void'(issue(a, REQ_WRITE_BACK_FULL, line));
+      wait_quiet(40000);
+      wait_memory(1);
+      rate = real'(lines) / real'(now - start);
+      $display("RESULT wb_stream_lines_per_cycle %0.3f", rate);
+      $display("RESULT wb_stream_writes_in_flight_max %0d", mem_writes_pending_max);
+      if (mem_aw_count < lines)
+        fail($sformatf("write-back stream wrote %0d of %0d lines", mem_aw_count, lines));
+      finish_traffic();
+    endtask
+
+    task test_latency();
+      nhn_tb_txn txn;
+      line_t line = line_at(7, 101);
+      int miss_latency = -1;
+      int hit_latency = -1;
+      mem_fixed = 1;
+      wait_init();
+      run(0, REQ_READ_SHARED, line, txn);
+      if (mem_ar_cycle.exists(line)) miss_latency = int'(mem_ar_cycle[line] - txn.send_cycle);
+      else fail("filter miss without an AR");
+      mark_snoops(line);
+      run(1, REQ_READ_SHARED, line, txn);
+      foreach (env.agents[0].snp_log[k]) begin
+        if (env.agents[0].snp_log[k].flit.line == line && hit_latency < 0) begin
+          hit_latency = int'(env.agents[0].snp_log[k].cycle - txn.send_cycle);
+        end
+      end
+      if (hit_latency < 0) fail("filter hit without a snoop");
+      report_target("latency_miss", real'(miss_latency), 6.0, 1);
+      report_target("latency_hit", real'(hit_latency), 6.0, 1);
+      finish_traffic();
+    endtask
+
+    // streaming ReadShared misses: tput_<empty|full>_<seq|rand>_<c1|c4>
+    task test_tput(string name);
+      bit full = name.substr(5, 8) == "full";
+      bit random_addr;
+      bit classes;
+      real limit = (NumAgents > 4) ? 0.45 : 0.11;
+      int unsigned fill_sets = (NumAgents > 4) ? 256 : 128;
+      int unsigned window = 3000;
+      int unsigned fills_before;
+      int unsigned fills_after;
+      longint unsigned busy_sum;
+      longint unsigned window_start;
+      int unsigned back_invalidations;
+      real rate;
+      random_addr = name.substr(name.len() - 7, name.len() - 4) == "rand";
+      classes = name.substr(name.len() - 2, name.len() - 1) == "c4";
+      mem_fixed = 1;
+      wait_init();
+      stream_tag_base = 1;
+      if (full) begin
+        for (int unsigned index = 0; index < fill_sets * SfWays; index++) begin
+          void'(issue(
+              int'(index % NumAgents),
+              REQ_READ_SHARED,
+              line_at(
+                  index % fill_sets, 1 + index / fill_sets)
+          ));
+        end
+        wait_quiet(60000);
+        foreach (env.agents[a]) env.agents[a].capacity = env.agents[a].cache.size();
+        $display("RESULT tput_preload %0d sets filled by %0d ReadShared misses", fill_sets,
+                 fill_sets * SfWays);
+        stream_sets = fill_sets;
+        stream_tag_base = 1 + SfWays;
+      end else begin
+        stream_sets = SfSets;
+      end
+      stream_random  = random_addr;
+      stream_classes = classes;
+      traffic_stream = 1;
+      wait_cycles(800);
+      fills_before = 0;
+      foreach (env.agents[a]) fills_before += env.agents[a].fills;
+      busy_sum = 0;
+      window_start = now;
+      for (int unsigned k = 0; k < window; k++) begin
+        @(posedge vif.clk);
+        foreach (env.agents[a]) busy_sum += 64'(env.agents[a].outstanding());
+      end
+      fills_after = 0;
+      foreach (env.agents[a]) fills_after += env.agents[a].fills;
+      rate = real'(fills_after - fills_before) / real'(window);
+      back_invalidations = 0;
+      foreach (env.agents[a]) begin
+        foreach (env.agents[a].snp_log[k]) begin
+          if (env.agents[a].snp_log[k].flit.opcode == SNP_CLEAN_INVALID && env.agents[a].snp_log[k].cycle >= window_start) begin
+            back_invalidations++;
+          end
+        end
+      end
+      $display("RESULT %s_back_invalidation_snoops %0d", name, back_invalidations);
+      $display("RESULT %s_requests_outstanding %0.1f", name, real'(busy_sum) / real'(window));
+      if (mem_fixed_slips != 0) $display("RESULT %s_memory_slips %0d", name, mem_fixed_slips);
+      report_target(name, rate, limit, 0);
+      finish_traffic();
+    endtask
+
+    task setup_pools();
+      hot_lines.delete();
+      hot_set_lines.delete();
+      pool_lines.delete();
+      for (int k = 0; k < 8; k++) hot_lines.push_back(line_at(200 + k * 37, 1 + k));
+      for (int k = 0; k < 2 * SfWays; k++) hot_set_lines.push_back(line_at(3, 40 + k));
+      for (int k = 0; k < 128; k++)
+        pool_lines.push_back(line_at($urandom % SfSets, 100 + ($urandom % 64)));
+    endtask
+
+    task traffic_knobs(int unsigned agent_busy, int unsigned credit_busy, int unsigned mem_ready,
+                       int unsigned mem_gap);
+      foreach (env.agents[a]) begin
+        env.agents[a].snp_busy_pct = agent_busy;
+        env.agents[a].rspo_busy_pct = agent_busy;
+        env.agents[a].dato_busy_pct = agent_busy;
+        env.agents[a].credit_busy_pct = credit_busy;
+        env.agents[a].send_busy_pct = agent_busy;
+      end
+      mem_ready_pct = mem_ready;
+      mem_rgap_pct  = mem_gap;
+    endtask
+
+    task test_random(bit backpressure, bit errors, bit with_reset);
+      int unsigned length = (NumAgents > 4) ? 6000 : 8000;
+      setup_pools();
+      if (backpressure) begin
+        traffic_knobs(40, 40, 50, 40);
+        mem_lat_max = 150;
+      end else begin
+        traffic_knobs(5, 5, 90, 5);
+      end
+      if (errors) begin
+        mem_rerr_pct = 4;
+        mem_berr_pct = 4;
+      end
+      wait_init();
+      traffic_random = 1;
+      wait_cycles(length);
+      if (with_reset) begin
+        nhn_tb_txn first[NumAgents];
+        @(posedge vif.clk);
+        #2;
+        vif.rst_n = 1'b0;
+        env.model.clear();
+        wait_cycles(3 + $urandom % 12);
+        @(negedge vif.clk);
+        vif.rst_n = 1'b1;
+        // the first request goes out in the cycle after its credit, so no send delay here
+        foreach (env.agents[a]) begin
+          env.agents[a].send_busy_pct = 0;
+          first[a] = issue(a, REQ_READ_SHARED, pool_lines[a%pool_lines.size()]);
+        end
+        wait_init();
+        traffic_knobs(40, 40, 50, 40);
+        foreach (first[a]) begin
+          if (!first[a].sent || first[a].send_cycle != env.agents[a].first_credit_cycle + 1) begin
+            fail($sformatf(
+                 "agent %0d: first request after reset not sent in the cycle after its credit", a));
+          end
+        end
+        traffic_random = 1;
+        wait_cycles(length / 2);
+      end
+      finish_traffic();
+      if (errors) begin
+        int unsigned seen = 0;
+        foreach (env.agents[a]) seen += env.agents[a].err_data_count;
+        $display("RESULT read_errors injected %0d delivered %0d", mem_rerr_count, seen);
+        if (mem_rerr_count == 0) fail("no read error was injected");
+        if (seen != mem_rerr_count)
+          fail($sformatf("%0d read errors injected, %0d delivered with err", mem_rerr_count, seen));
+      end
+    endtask
+
+    task run_test(string name);
+      case (name)
+        "smoke": test_smoke();
+        "read_states": test_read_states();
+        "direct_transfer": test_direct_transfer();
+        "upgrade": test_upgrade();
+        "copy_back": test_copy_back();
+        "crossing": test_crossing();
+        "victim_pinned": test_victim_pinned();
+        "all_pinned": test_all_pinned();
+        "r1_clean_unique": test_r1_clean_unique();
+        "r2_late_response": test_r2_late_response();
+        "r4_clean_shared": test_r4_clean_shared();
+        "r5_write_held": test_r5_write_held();
+        "wb_stream": test_wb_stream();
+        "latency": test_latency();
+        "random": test_random(0, 0, 0);
+        "random_bp": test_random(1, 0, 0);
+        "random_err": test_random(0, 1, 0);
+        "random_reset": test_random(1, 0, 1);
+        default: begin
+          if (name.len() > 5 && name.substr(0, 4) == "tput_") test_tput(name);
+          else fail($sformatf("unknown test %s", name));
+        end
+      endcase
+    endtask
+
+  endclass
+
+endpackage

@@ -1,0 +1,390 @@
+module nhn_tb_top;
+
+  import nhn_cfg_pkg::*;
+  import nhn_pkg::*;
+  import nhn_tb_pkg::*;
+  import nhn_tb_test_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  longint unsigned cycle = 0;
+  nhn_tb_ctrl_if ctrl ();
+
+  always #5 clk = ~clk;
+  assign ctrl.clk = clk;
+  assign rst_n = ctrl.rst_n;
+
+  // agent channels
+  agent_mask_t                 req_valid;
+  req_flit_t   [NumAgents-1:0] req_flit;
+  agent_mask_t                 req_credit;
+  agent_mask_t                 snp_valid;
+  snp_flit_t   [NumAgents-1:0] snp_flit;
+  agent_mask_t                 snp_credit;
+  agent_mask_t                 rspi_valid;
+  rspi_flit_t  [NumAgents-1:0] rspi_flit;
+  agent_mask_t                 rspi_credit;
+  agent_mask_t                 rspo_valid;
+  rspo_flit_t  [NumAgents-1:0] rspo_flit;
+  agent_mask_t                 rspo_credit;
+  agent_mask_t                 dati_valid;
+  dati_flit_t  [NumAgents-1:0] dati_flit;
+  agent_mask_t                 dati_credit;
+  agent_mask_t                 dato_valid;
+  dato_flit_t  [NumAgents-1:0] dato_flit;
+  agent_mask_t                 dato_credit;
+
+  // memory port
+  logic                        awvalid;
+  logic                        awready;
+  logic        [   AxiIdW-1:0] awid;
+  addr_t                       awaddr;
+  logic        [          7:0] awlen;
+  logic        [          2:0] awsize;
+  logic        [          1:0] awburst;
+  logic                        wvalid;
+  logic                        wready;
+  logic        [ AxiDataW-1:0] wdata;
+  logic        [ AxiStrbW-1:0] wstrb;
+  logic                        wlast;
+  logic                        bvalid;
+  logic                        bready;
+  logic        [   AxiIdW-1:0] bid;
+  logic        [          1:0] bresp;
+  logic                        arvalid;
+  logic                        arready;
+  logic        [   AxiIdW-1:0] arid;
+  addr_t                       araddr;
+  logic        [          7:0] arlen;
+  logic        [          2:0] arsize;
+  logic        [          1:0] arburst;
+  logic                        rvalid;
+  logic                        rready;
+  logic        [   AxiIdW-1:0] rid;
+  logic        [ AxiDataW-1:0] rdata;
+  logic        [          1:0] rresp;
+  logic                        rlast;
+
+  // I/O port and registers, idle
+  logic                        io_awready;
+  logic                        io_wready;
+  logic                        io_bvalid;
+  logic        [    IoIdW-1:0] io_bid;
+  logic        [          1:0] io_bresp;
+  logic                        io_arready;
+  logic                        io_rvalid;
+  logic        [    IoIdW-1:0] io_rid;
+  logic        [  IoDataW-1:0] io_rdata;
+  logic        [          1:0] io_rresp;
+  logic                        io_rlast;
+  logic                        apb_pready;
+  logic        [ ApbDataW-1:0] apb_prdata;
+  logic                        apb_pslverr;
+  logic                        irq;
+
+  nhn_top u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .req_valid_i    (req_valid),
+      .req_flit_i     (req_flit),
+      .req_credit_o   (req_credit),
+      .snp_valid_o    (snp_valid),
+      .snp_flit_o     (snp_flit),
+      .snp_credit_i   (snp_credit),
+      .rspi_valid_i   (rspi_valid),
+      .rspi_flit_i    (rspi_flit),
+      .rspi_credit_o  (rspi_credit),
+      .rspo_valid_o   (rspo_valid),
+      .rspo_flit_o    (rspo_flit),
+      .rspo_credit_i  (rspo_credit),
+      .dati_valid_i   (dati_valid),
+      .dati_flit_i    (dati_flit),
+      .dati_credit_o  (dati_credit),
+      .dato_valid_o   (dato_valid),
+      .dato_flit_o    (dato_flit),
+      .dato_credit_i  (dato_credit),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(awready),
+      .m_axi_awid_o   (awid),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_awsize_o (awsize),
+      .m_axi_awburst_o(awburst),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (wready),
+      .m_axi_wdata_o  (wdata),
+      .m_axi_wstrb_o  (wstrb),
+      .m_axi_wlast_o  (wlast),
+      .m_axi_bvalid_i (bvalid),
+      .m_axi_bready_o (bready),
+      .m_axi_bid_i    (bid),
+      .m_axi_bresp_i  (bresp),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(arready),
+      .m_axi_arid_o   (arid),
+      .m_axi_araddr_o (araddr),
+      .m_axi_arlen_o  (arlen),
+      .m_axi_arsize_o (arsize),
+      .m_axi_arburst_o(arburst),
+      .m_axi_rvalid_i (rvalid),
+      .m_axi_rready_o (rready),
+      .m_axi_rid_i    (rid),
+      .m_axi_rdata_i  (rdata),
+      .m_axi_rresp_i  (rresp),
+      .m_axi_rlast_i  (rlast),
+      .s_axi_awvalid_i(1'b0),
+      .s_axi_awready_o(io_awready),
+      .s_axi_awid_i   ('0),
+      .s_axi_awaddr_i ('0),
+      .s_axi_awlen_i  ('0),
+      .s_axi_awsize_i ('0),
+      .s_axi_awburst_i('0),
+      .s_axi_awqos_i  ('0),
+      .s_axi_wvalid_i (1'b0),
+      .s_axi_wready_o (io_wready),
+      .s_axi_wdata_i  ('0),
+      .s_axi_wstrb_i  ('0),
+      .s_axi_wlast_i  (1'b0),
+      .s_axi_bvalid_o (io_bvalid),
+      .s_axi_bready_i (1'b1),
+      .s_axi_bid_o    (io_bid),
+      .s_axi_bresp_o  (io_bresp),
+      .s_axi_arvalid_i(1'b0),
+      .s_axi_arready_o(io_arready),
+      .s_axi_arid_i   ('0),
+      .s_axi_araddr_i ('0),
+      .s_axi_arlen_i  ('0),
+      .s_axi_arsize_i ('0),
+      .s_axi_arburst_i('0),
+      .s_axi_arqos_i  ('0),
+      .s_axi_rvalid_o (io_rvalid),
+      .s_axi_rready_i (1'b1),
+      .s_axi_rid_o    (io_rid),
+      .s_axi_rdata_o  (io_rdata),
+      .s_axi_rresp_o  (io_rresp),
+      .s_axi_rlast_o  (io_rlast),
+      .apb_psel_i     (1'b0),
+      .apb_penable_i  (1'b0),
+      .apb_pwrite_i   (1'b0),
+      .apb_paddr_i    ('0),
+      .apb_pwdata_i   ('0),
+      .apb_pstrb_i    ('0),
+      .apb_pready_o   (apb_pready),
+      .apb_prdata_o   (apb_prdata),
+      .apb_pslverr_o  (apb_pslverr),
+      .irq_o          (irq)
+  );
+
+  nhn_tb_axi_mem u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awvalid_i(awvalid),
+      .awready_o(awready),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awsize_i (awsize),
+      .awburst_i(awburst),
+      .wvalid_i (wvalid),
+      .wready_o (wready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wlast_i  (wlast),
+      .bvalid_o (bvalid),
+      .bready_i (bready),
+      .bid_o    (bid),
+      .bresp_o  (bresp),
+      .arvalid_i(arvalid),
+      .arready_o(arready),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .rvalid_o (rvalid),
+      .rready_i (rready),
+      .rid_o    (rid),
+      .rdata_o  (rdata),
+      .rresp_o  (rresp),
+      .rlast_o  (rlast)
+  );
+
+  nhn_tb_env env;
+  nhn_tb_tests tests;
+  // home-side credit view of every channel
+  int home_snp_credits[NumAgents];
+  int home_rspo_credits[NumAgents];
+  int home_dato_credits[NumAgents];
+  int agent_req_credits[NumAgents];
+  int agent_rspi_credits[NumAgents];
+  int agent_dati_credits[NumAgents];
+
+  // cycle step of the agent models
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      if (env != null) env.reset();
+      foreach (home_snp_credits[a]) begin
+        home_snp_credits[a]   = 0;
+        home_rspo_credits[a]  = 0;
+        home_dato_credits[a]  = 0;
+        agent_req_credits[a]  = 0;
+        agent_rspi_credits[a] = 0;
+        agent_dati_credits[a] = 0;
+      end
+      req_valid <= '0;
+      req_flit <= '0;
+      rspi_valid <= '0;
+      rspi_flit <= '0;
+      dati_valid <= '0;
+      dati_flit <= '0;
+      snp_credit <= '0;
+      rspo_credit <= '0;
+      dato_credit <= '0;
+    end else if (env != null) begin
+      now = cycle;
+      for (int a = 0; a < NumAgents; a++) begin
+        credit_view(a);
+        env.agents[a].step(req_credit[a], snp_valid[a], snp_flit[a], rspi_credit[a], rspo_valid[a],
+                           rspo_flit[a], dati_credit[a], dato_valid[a], dato_flit[a]);
+        req_valid[a] <= env.agents[a].req_valid;
+        req_flit[a] <= env.agents[a].req_flit;
+        rspi_valid[a] <= env.agents[a].rspi_valid;
+        rspi_flit[a] <= env.agents[a].rspi_flit;
+        dati_valid[a] <= env.agents[a].dati_valid;
+        dati_flit[a] <= env.agents[a].dati_flit;
+        snp_credit[a] <= env.agents[a].snp_credit;
+        rspo_credit[a] <= env.agents[a].rspo_credit;
+        dato_credit[a] <= env.agents[a].dato_credit;
+      end
+      if (tests != null) tests.traffic();
+      if (cycle % 64 == 0) env.check_all();
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // credits given minus flits sent, per channel, never negative
+  function automatic void credit_view(int a);
+    home_snp_credits[a] += int'(snp_credit[a]) - int'(snp_valid[a]);
+    home_rspo_credits[a] += int'(rspo_credit[a]) - int'(rspo_valid[a]);
+    home_dato_credits[a] += int'(dato_credit[a]) - int'(dato_valid[a]);
+    agent_req_credits[a] += int'(req_credit[a]) - int'(req_valid[a]);
+    agent_rspi_credits[a] += int'(rspi_credit[a]) - int'(rspi_valid[a]);
+    agent_dati_credits[a] += int'(dati_credit[a]) - int'(dati_valid[a]);
+    if (home_snp_credits[a] < 0 || home_rspo_credits[a] < 0 || home_dato_credits[a] < 0) begin
+      fail($sformatf("home sent to agent %0d without credit", a));
+    end
+    if (agent_req_credits[a] < 0 || agent_rspi_credits[a] < 0 || agent_dati_credits[a] < 0) begin
+      fail($sformatf("agent %0d sent without credit", a));
+    end
+  endfunction
+
+  // nothing moves while the home is in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (req_credit != '0 || rspi_credit != '0 || dati_credit != '0)
+        fail("credit returned during reset");
+      if (snp_valid != '0 || rspo_valid != '0 || dato_valid != '0) fail("flit sent during reset");
+      if (arvalid || awvalid || wvalid || bready && bvalid) fail("memory port active during reset");
+      if (io_awready || io_wready || io_arready || io_bvalid || io_rvalid)
+        fail("I/O port active during reset");
+    end
+  end
+
+  // handshake rules at the memory port
+  property p_stable_ar;
+    @(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+        araddr
+    ) && $stable(
+        arid
+    );
+  endproperty
+  property p_stable_aw;
+    @(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+        awaddr
+    ) && $stable(
+        awid
+    );
+  endproperty
+  property p_stable_w;
+    @(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+        wdata
+    ) && $stable(
+        wlast
+    );
+  endproperty
+  property p_stable_r;
+    @(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+        rdata
+    ) && $stable(
+        rid
+    );
+  endproperty
+  property p_stable_b;
+    @(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+        bid
+    );
+  endproperty
+  property p_known_valids;
+    @(posedge clk) disable iff (!rst_n) !$isunknown(
+        {
+          arvalid,
+          awvalid,
+          wvalid,
+          bready,
+          rready,
+          req_credit,
+          snp_valid,
+          rspi_credit,
+          rspo_valid,
+          dati_credit,
+          dato_valid
+        }
+    );
+  endproperty
+
+  a_stable_ar :
+  assert property (p_stable_ar)
+  else fail("AR changed while stalled");
+  a_stable_aw :
+  assert property (p_stable_aw)
+  else fail("AW changed while stalled");
+  a_stable_w :
+  assert property (p_stable_w)
+  else fail("W changed while stalled");
+  a_stable_r :
+  assert property (p_stable_r)
+  else fail("memory model R changed while stalled");
+  a_stable_b :
+  assert property (p_stable_b)
+  else fail("memory model B changed while stalled");
+  a_known_valids :
+  assert property (p_known_valids)
+  else fail("unknown valid or credit at a port");
+
+  // test sequencing and the watchdog
+  initial begin
+    string name;
+    int unsigned seed;
+    int unsigned limit;
+    // a falling edge at time 1 applies the asynchronous reset before the first clock edge
+    ctrl.rst_n = 1'b1;
+    #1 ctrl.rst_n = 1'b0;
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    verbose = $test$plusargs("VERBOSE");
+    void'($urandom(seed));
+    env   = new();
+    tests = new(ctrl, env, name);
+    limit = tests.cycle_limit();
+    fork
+      begin
+        repeat (limit) @(posedge clk);
+        fail($sformatf("watchdog: test still running after %0d cycles", limit));
+        tests.finish_report();
+      end
+    join_none
+    tests.execute();
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+dv/tb/nhn_tb_pkg.sv
+dv/tb/nhn_tb_ctrl_if.sv
+dv/tb/nhn_tb_test_pkg.sv
+dv/tb/nhn_tb_axi_mem.sv
+dv/tb/nhn_tb_top.sv
