@@ -88,6 +88,7 @@ module nhn_mem_port
   trk_t                                hold_trk_q;
   trk_t                                ar_trk;
   logic                                free_valid;
+  logic                                ins_freeing;
   wt_t                                 free_entry;
 
   // write side
@@ -118,33 +119,34 @@ module nhn_mem_port
   assign ins_trk = p4_ar_valid_i ? p4_ar_trk_i : trk_ar_trk_i;
 
   nhn_write_track u_write_track (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .wr_valid_i     (wr_valid_i),
-      .wr_i           (wr_i),
-      .wr_ready_o     (wr_ready_o),
-      .lookup_line_i  (trk_line_i[ins_trk]),
-      .lookup_hit_o   (ins_wait),
-      .lookup_entry_o (ins_entry),
-      .m_axi_awvalid_o(m_axi_awvalid_o),
-      .m_axi_awready_i(m_axi_awready_i),
-      .m_axi_awid_o   (m_axi_awid_o),
-      .m_axi_awaddr_o (m_axi_awaddr_o),
-      .m_axi_awlen_o  (m_axi_awlen_o),
-      .m_axi_awsize_o (m_axi_awsize_o),
-      .m_axi_awburst_o(m_axi_awburst_o),
-      .wq_ready_i     (!wq_full),
-      .wq_push_o      (wq_push),
-      .wq_dbuf_o      (wq_push_dbuf),
-      .m_axi_bvalid_i (m_axi_bvalid_i),
-      .m_axi_bready_o (m_axi_bready_o),
-      .m_axi_bid_i    (m_axi_bid_i),
-      .m_axi_bresp_i  (m_axi_bresp_i),
-      .free_valid_o   (free_valid),
-      .free_entry_o   (free_entry),
-      .count_o        (wt_count_o),
-      .err_valid_o    (err_valid_o),
-      .err_o          (err_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wr_valid_i      (wr_valid_i),
+      .wr_i            (wr_i),
+      .wr_ready_o      (wr_ready_o),
+      .lookup_line_i   (trk_line_i[ins_trk]),
+      .lookup_hit_o    (ins_wait),
+      .lookup_entry_o  (ins_entry),
+      .lookup_freeing_o(ins_freeing),
+      .m_axi_awvalid_o (m_axi_awvalid_o),
+      .m_axi_awready_i (m_axi_awready_i),
+      .m_axi_awid_o    (m_axi_awid_o),
+      .m_axi_awaddr_o  (m_axi_awaddr_o),
+      .m_axi_awlen_o   (m_axi_awlen_o),
+      .m_axi_awsize_o  (m_axi_awsize_o),
+      .m_axi_awburst_o (m_axi_awburst_o),
+      .wq_ready_i      (!wq_full),
+      .wq_push_o       (wq_push),
+      .wq_dbuf_o       (wq_push_dbuf),
+      .m_axi_bvalid_i  (m_axi_bvalid_i),
+      .m_axi_bready_o  (m_axi_bready_o),
+      .m_axi_bid_i     (m_axi_bid_i),
+      .m_axi_bresp_i   (m_axi_bresp_i),
+      .free_valid_o    (free_valid),
+      .free_entry_o    (free_entry),
+      .count_o         (wt_count_o),
+      .err_valid_o     (err_valid_o),
+      .err_o           (err_o)
   );
 
   // AR selection: a held request, then pending reads, then the entering read
@@ -163,7 +165,7 @@ module nhn_mem_port
   );
 
   assign from_arb = !hold_valid_q && arb_valid;
-  assign bypass   = !hold_valid_q && !arb_valid && ins_valid && !ins_wait;
+  assign bypass   = !hold_valid_q && !arb_valid && ins_valid && !ins_wait && !ins_freeing;
 
   always_comb begin
     ar_trk = ins_trk;

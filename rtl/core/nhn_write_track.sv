@@ -14,6 +14,7 @@ module nhn_write_track
     input  line_t                lookup_line_i,
     output logic                 lookup_hit_o,
     output wt_t                  lookup_entry_o,
+    output logic                 lookup_freeing_o,
     // AXI4 manager AW
     output logic                 m_axi_awvalid_o,
     input  logic                 m_axi_awready_i,
@@ -121,6 +122,17 @@ module nhn_write_track
   end
 
   assign wr_after = (wr_match != '0);
+
+  // A read must not issue in the cycle its line's write takes B, because the memory may
+  // still order the read first. The entry is gone next cycle, so the read waits one cycle.
+  always_comb begin
+    lookup_freeing_o = 1'b0;
+    for (int entry = 0; entry < NumWriteTrack; entry++) begin
+      if (free_mask[entry] && tail_q[entry] && (line_q[entry] == lookup_line_i)) begin
+        lookup_freeing_o = 1'b1;
+      end
+    end
+  end
 
   // a write taken in this cycle is younger than every tracked one
   always_comb begin
