@@ -60,6 +60,7 @@ module nhn_write_track
   // B
   wt_t              b_entry;
   logic             b_ok;
+  logic             b_ready_q;
   wt_mask_t         free_mask;
 
   // ordering matches
@@ -98,8 +99,8 @@ module nhn_write_track
 
   // B frees its entry
   assign b_entry = wt_t'(m_axi_bid_i);
-  assign m_axi_bready_o = 1'b1;
-  assign b_ok = m_axi_bvalid_i && valid_q[b_entry] && issued_q[b_entry];
+  assign m_axi_bready_o = b_ready_q;
+  assign b_ok = m_axi_bvalid_i && b_ready_q && valid_q[b_entry] && issued_q[b_entry];
   assign free_mask = b_ok ? wt_mask_t'(1) << b_entry : '0;
   assign free_valid_o = b_ok;
   assign free_entry_o = b_entry;
@@ -141,6 +142,15 @@ module nhn_write_track
     if (accept && (wr_i.line == lookup_line_i)) begin
       lookup_hit_o   = 1'b1;
       lookup_entry_o = alloc_idx;
+    end
+  end
+
+  // B is never accepted while in reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_ready_q <= 1'b0;
+    end else begin
+      b_ready_q <= 1'b1;
     end
   end
 
@@ -261,7 +271,7 @@ module nhn_write_track
   `NHN_ASSERT_NEVER(a_wt_overflow,
                     wr_valid_i && wr_ready_o && (count_q == (WtW + 1)'(NumWriteTrack)))
   `NHN_ASSERT(a_wt_count, int'(count_q) == $countones(valid_q))
-  `NHN_ASSERT_NEVER(a_wt_b_unused, m_axi_bvalid_i && !b_ok)
+  `NHN_ASSERT_NEVER(a_wt_b_unused, m_axi_bvalid_i && b_ready_q && !b_ok)
   `NHN_ASSERT_ONEHOT0(a_wt_one_tail_wr, wr_match)
   `NHN_ASSERT_ONEHOT0(a_wt_one_tail_lookup, lookup_match)
   `NHN_ASSERT_NEVER(a_wt_issue_blocked, aw_load && (blocked_q[aw_idx] || issued_q[aw_idx]))
