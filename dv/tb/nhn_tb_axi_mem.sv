@@ -164,7 +164,9 @@ module nhn_tb_axi_mem
         rvalid_o <= 1'b0;
         if (r_index < 0) begin
           pick_index = choose(reads, cycle + 1, mem_fixed);
-          if (pick_index >= 0 && (mem_fixed || !chance(mem_rgap_pct))) begin
+          if (pick_index >= 0 && !mem_fixed && chance(mem_rgap_pct)) begin
+            stall("R");
+          end else if (pick_index >= 0) begin
             if (mem_fixed && reads[pick_index].due < cycle + 1) mem_fixed_slips++;
             r_index = pick_index;
             r_beat  = 0;
@@ -237,7 +239,9 @@ module nhn_tb_axi_mem
       if (!(bvalid_o && !bready_i)) begin
         bvalid_o <= 1'b0;
         pick_index = choose(writes, cycle + 1, mem_fixed);
-        if (pick_index >= 0 && ready_draw()) begin
+        if (pick_index >= 0 && !ready_draw()) begin
+          stall("B");
+        end else if (pick_index >= 0) begin
           b_index = pick_index;
           bvalid_o <= 1'b1;
           bid_o <= writes[b_index].id;

@@ -66,6 +66,18 @@ package nhn_tb_pkg;
   int unsigned mem_aw_lines[line_t];
   int unsigned mem_aw_total[line_t];
 
+  // reset knobs: valid flits and credits driven into a held reset, readies checked low
+  bit reset_noise;
+  bit reset_strict;
+
+  // stall cycles seen per channel
+  int unsigned stall_count[string];
+
+  function automatic void stall(string channel);
+    if (stall_count.exists(channel)) stall_count[channel]++;
+    else stall_count[channel] = 1;
+  endfunction
+
   function automatic string state_name(cstate_e st);
     case (st)
       CS_I: return "I";
@@ -153,6 +165,11 @@ package nhn_tb_pkg;
     longint unsigned cycle;
   } snp_rec_t;
 
+  typedef struct {
+    rspi_flit_t flit;
+    longint unsigned cycle;
+  } rspi_rec_t;
+
   typedef class nhn_tb_env;
 
   class nhn_tb_agent;
@@ -207,6 +224,9 @@ package nhn_tb_pkg;
 
     // logs
     snp_rec_t snp_log[$];
+    rspi_rec_t rspi_log[$];
+    int unsigned rspo_seen;
+    int unsigned dato_seen;
     int unsigned err_data_count;
     longint unsigned first_credit_cycle;
     int unsigned fills;
@@ -311,11 +331,13 @@ package nhn_tb_pkg;
 
     // backdoor preload, used only where the home was told the same by a real read
     function void set_line(line_t line, cstate_e st, line_data_t data);
+      owner.touch(line);
       if (st == CS_I) cache.delete(line);
       else cache[line] = '{st: st, data: data};
     endfunction
 
     function void install(line_t line, cstate_e st, line_data_t data);
+      owner.touch(line);
       cache[line] = '{st: st, data: data};
       fill_order.push_back(line);
       fills++;
@@ -328,8 +350,9 @@ package nhn_tb_pkg;
       if (!cache.exists(line) || !(cache[line].st inside {CS_M, CS_E}) || busy.exists(line))
         return 0;
       data = fresh_data();
+      owner.touch(line);
       cache[line].data = data;
-      cache[line].st = CS_M;
+      cache[line].st   = CS_M;
       model.store(line, data);
       return 1;
     endfunction
@@ -338,6 +361,7 @@ package nhn_tb_pkg;
     function bit drop(line_t line);
       if (!cache.exists(line) || !(cache[line].st inside {CS_E, CS_S}) || busy.exists(line))
         return 0;
+      owner.touch(line);
       cache.delete(line);
       return 1;
     endfunction
@@ -386,6 +410,7 @@ package nhn_tb_pkg;
       txn.commit_cycle = now;
       busy[txn.line] = txn;
       by_id[txn.id] = txn;
+      owner.touch(txn.line);
       case (txn.op)
         REQ_WRITE_BACK_FULL: begin
           copy_back[txn.line] = '{
@@ -515,6 +540,7 @@ package nhn_tb_pkg;
         end
       end
 
+      owner.touch(line);
       if (in_copy_back) begin
         if (next == CS_I) copy_back[line].st = CS_I;
         else copy_back[line].st = next;
@@ -595,6 +621,7 @@ package nhn_tb_pkg;
 
     function void copy_back_data(nhn_tb_txn txn, trk_t trk);
       line_t line = txn.line;
+      owner.touch(line);
       if (txn.op == REQ_WRITE_BACK_FULL) begin
         copy_back_t entry = copy_back[line];
         if (entry.st == CS_I || (entry.was_dirty && !is_dirty_state(entry.st))) begin
@@ -627,6 +654,7 @@ package nhn_tb_pkg;
 
     function void comp(nhn_tb_txn txn, rspo_flit_t flit);
       cstate_e st = state(txn.line);
+      owner.touch(txn.line);
       txn.grant = flit.grant;
       case (txn.op)
         REQ_CLEAN_UNIQUE: begin
@@ -688,6 +716,7 @@ package nhn_tb_pkg;
     function void line_done(nhn_tb_txn txn);
       cstate_e st = state(txn.line);
       line_t   line = txn.line;
+      owner.touch(line);
       if (txn.err) begin
         err_data_count++;
         if (txn.op != REQ_CLEAN_UNIQUE || st == CS_I) cache.delete(line);
@@ -771,6 +800,7 @@ package nhn_tb_pkg;
       if (rspo_valid) begin
         if (rspo_given <= 0) fail($sformatf("%s: RSP_OUT flit without credit", name()));
         rspo_given--;
+        rspo_seen++;
         rspo_q.push_back(rspo);
         if (verbose)
           $display(
@@ -789,6 +819,7 @@ package nhn_tb_pkg;
       if (dato_valid) begin
         if (dato_given <= 0) fail($sformatf("%s: DAT_OUT flit without credit", name()));
         dato_given--;
+        dato_seen++;
         dato_q.push_back(dato);
         if (verbose)
           $display(
@@ -806,17 +837,29 @@ package nhn_tb_pkg;
       end
 
       // sink inbound flits
-      if (snp_q.size() > 0 && !hold_snp && !chance(snp_busy_pct)) begin
-        handle_snoop(snp_q.pop_front());
-        snp_owed++;
+      if (snp_q.size() > 0) begin
+        if (!hold_snp && !chance(snp_busy_pct)) begin
+          handle_snoop(snp_q.pop_front());
+          snp_owed++;
+        end else begin
+          stall("SNP");
+        end
       end
-      if (rspo_q.size() > 0 && !chance(rspo_busy_pct)) begin
-        handle_rspo(rspo_q.pop_front());
-        rspo_owed++;
+      if (rspo_q.size() > 0) begin
+        if (!chance(rspo_busy_pct)) begin
+          handle_rspo(rspo_q.pop_front());
+          rspo_owed++;
+        end else begin
+          stall("RSP_OUT");
+        end
       end
-      if (dato_q.size() > 0 && !chance(dato_busy_pct)) begin
-        handle_dato(dato_q.pop_front());
-        dato_owed++;
+      if (dato_q.size() > 0) begin
+        if (!chance(dato_busy_pct)) begin
+          handle_dato(dato_q.pop_front());
+          dato_owed++;
+        end else begin
+          stall("DAT_OUT");
+        end
       end
 
       // resend retried requests that hold a grant
@@ -848,24 +891,38 @@ package nhn_tb_pkg;
       clear_outputs();
 
       // credits back to the home
-      if (snp_owed > 0 && !chance(credit_busy_pct)) begin
-        snp_owed--;
-        snp_given++;
-        snp_credit = 1;
+      if (snp_owed > 0) begin
+        if (!chance(credit_busy_pct)) begin
+          snp_owed--;
+          snp_given++;
+          snp_credit = 1;
+        end else begin
+          stall("SNP");
+        end
       end
-      if (rspo_owed > 0 && !chance(credit_busy_pct)) begin
-        rspo_owed--;
-        rspo_given++;
-        rspo_credit = 1;
+      if (rspo_owed > 0) begin
+        if (!chance(credit_busy_pct)) begin
+          rspo_owed--;
+          rspo_given++;
+          rspo_credit = 1;
+        end else begin
+          stall("RSP_OUT");
+        end
       end
-      if (dato_owed > 0 && !chance(credit_busy_pct)) begin
-        dato_owed--;
-        dato_given++;
-        dato_credit = 1;
+      if (dato_owed > 0) begin
+        if (!chance(credit_busy_pct)) begin
+          dato_owed--;
+          dato_given++;
+          dato_credit = 1;
+        end else begin
+          stall("DAT_OUT");
+        end
       end
 
       // outbound flits
-      if (req_credits > 0 && !chance(send_busy_pct)) begin
+      if (req_credits > 0 && chance(send_busy_pct)) begin
+        if (wire_q.size() > 0) stall("REQ");
+      end else if (req_credits > 0) begin
         foreach (wire_q[k]) begin
           if (!wire_q[k].hold) begin
             txn = wire_q[k];
@@ -894,11 +951,14 @@ package nhn_tb_pkg;
           end
         end
       end
-      if (rspi_credits > 0 && !chance(send_busy_pct)) begin
+      if (rspi_credits > 0 && chance(send_busy_pct)) begin
+        if (rspi_out.size() > 0) stall("RSP_IN");
+      end else if (rspi_credits > 0) begin
         foreach (rspi_out[k]) begin
           if (!(rspi_is_snp[k] && hold_snp_resp)) begin
             rspi_valid = 1;
             rspi_flit  = rspi_out[k];
+            rspi_log.push_back('{flit: rspi_flit, cycle: now + 1});
             if (verbose)
               $display(
                   "%0d %s RSP_IN op %0d trk %0d kept %s fwded %0d home %0d dirty %0d",
@@ -920,7 +980,8 @@ package nhn_tb_pkg;
           end
         end
       end
-      if (dati_credits > 0 && dati_out.size() > 0 && !chance(send_busy_pct)) begin
+      if (dati_credits > 0 && dati_out.size() > 0 && chance(send_busy_pct)) stall("DAT_IN");
+      else if (dati_credits > 0 && dati_out.size() > 0) begin
         dati_valid = 1;
         dati_flit  = dati_out.pop_front();
         if (verbose)
@@ -966,6 +1027,43 @@ package nhn_tb_pkg;
 
     function void reset();
       foreach (agents[a]) agents[a].reset();
+      touched.delete();
+    endfunction
+
+    // lines whose state changed in any agent this cycle
+    bit touched[line_t];
+
+    function void touch(line_t line);
+      touched[line] = 1;
+    endfunction
+
+    // run every cycle: a line can change only where it was touched
+    function void check_touched();
+      foreach (touched[line]) begin
+        check_line(line);
+        check_data(line);
+      end
+      touched.delete();
+    endfunction
+
+    function void check_data(line_t line);
+      if (!model.latest.exists(line)) return;
+      foreach (agents[a]) begin
+        if (agents[a].cache.exists(
+                line
+            ) && !agents[a].snoop_pending(
+                line, 1
+            ) && agents[a].cache[line].data != model.latest[line]) begin
+          fail($sformatf(
+               "agent %0d holds line %h in %s with a stale value",
+               a,
+               line,
+               state_name(
+                   agents[a].cache[line].st
+               )
+               ));
+        end
+      end
     endfunction
 
     // single writer or many readers, counting a copy as gone once an invalidating snoop for it is issued

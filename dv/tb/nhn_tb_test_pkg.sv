@@ -341,6 +341,35 @@ package nhn_tb_test_pkg;
       return 0;
     endfunction
 
+    // cycle of the first RSP_IN flit of this kind for the tracker, 0 if none
+    function longint unsigned rspi_cycle(int a, rspi_op_e op, trk_t trk, longint unsigned since);
+      foreach (env.agents[a].rspi_log[k]) begin
+        rspi_rec_t rec = env.agents[a].rspi_log[k];
+        if (rec.cycle >= since && rec.flit.opcode == op && rec.flit.trk == trk) return rec.cycle;
+      end
+      return 0;
+    endfunction
+
+    function void expect_stalls();
+      string channels[$] = '{
+          "REQ",
+          "SNP",
+          "RSP_IN",
+          "RSP_OUT",
+          "DAT_IN",
+          "DAT_OUT",
+          "AR",
+          "AW",
+          "W",
+          "R",
+          "B"
+      };
+      foreach (channels[k]) begin
+        if (!stall_count.exists(channels[k])) fail($sformatf("no backpressure on %s", channels[k]));
+        else $display("RESULT stall_cycles %s %0d", channels[k], stall_count[channels[k]]);
+      end
+    endfunction
+
     function agent_mask_t mask(int a0, int a1 = -1, int a2 = -1, int a3 = -1);
       agent_mask_t value = '0;
       if (a0 >= 0) value[a0] = 1'b1;
@@ -861,6 +890,8 @@ package nhn_tb_test_pkg;
       nhn_tb_txn txn;
       nhn_tb_txn reader;
       nhn_tb_txn writer;
+      longint unsigned ack_cycle;
+      longint unsigned response_cycle;
       line_t line = line_at(80, 1);
       wait_init();
       run(0, REQ_READ_UNIQUE, line, txn);
@@ -871,8 +902,21 @@ package nhn_tb_test_pkg;
       writer = issue(2, REQ_READ_UNIQUE, line);
       wait_cycles(100);
       if (writer.done) fail("chained ReadUnique completed before the owner's snoop response");
+      if (!writer.sent) fail("chained ReadUnique not sent before the owner's snoop response");
       env.agents[0].hold_snp_resp = 0;
       wait_done(writer);
+      ack_cycle = rspi_cycle(1, RSPI_COMP_ACK, reader.trk, reader.send_cycle);
+      response_cycle = rspi_cycle(0, RSPI_SNP_RESP, reader.trk, reader.send_cycle);
+      if (ack_cycle == 0 || response_cycle == 0)
+        fail("late response: the CompAck or the owner's snoop response was never sent");
+      else if (response_cycle <= ack_cycle)
+        fail($sformatf(
+             "late response: snoop response at cycle %0d is not after the CompAck at %0d",
+             response_cycle,
+             ack_cycle
+             ));
+      if (writer.send_cycle >= response_cycle)
+        fail("late response: the chained ReadUnique was sent after the snoop response");
       expect_grant(writer, CS_M, 1, "chained ReadUnique after a late response");
       mark_snoops(line);
       run(3, REQ_READ_SHARED, line, txn);
@@ -1051,6 +1095,248 @@ package nhn_tb_test_pkg;
       finish_traffic();
     endtask
 
+    // a dirty owner's CleanUnique under a pair vector runs as ReadUnique on stale memory
+    task test_case1_clean_unique_dirty_owner();
+      nhn_tb_txn txn;
+      nhn_tb_txn upgrade;
+      line_t line = line_at(110, 1);
+      line_data_t stale;
+      int requester = 0;
+      int first = 2;
+      int second = 4;
+      int holders[2] = '{first, second};
+      wait_init();
+      if (!SfPairVector) begin
+        fail("this case needs the pair vector of the large build");
+        finish_report();
+      end
+      run(requester, REQ_READ_UNIQUE, line, txn);
+      if (!env.agents[requester].store(line)) fail("store into E refused");
+      run(first, REQ_READ_SHARED, line, txn);
+      run(second, REQ_READ_SHARED, line, txn);
+      expect_state(requester, line, CS_O, "dirty owner under a pair vector");
+      stale = mem_read(line);
+      if (stale == env.model.value(line)) fail("memory is not stale before the CleanUnique");
+
+      mark_snoops(line);
+      run(requester, REQ_CLEAN_UNIQUE, line, upgrade);
+      expect_grant(upgrade, CS_E, 1, "CleanUnique of O under a pair vector");
+      if (upgrade.data != stale)
+        fail("CleanUnique of O under a pair vector: CompData is not memory's line");
+      if (env.agents[requester].snoops_seen(line) != snoop_mark[requester])
+        fail("CleanUnique of O under a pair vector: requester snooped");
+      foreach (holders[k]) begin
+        int holder = holders[k];
+        if (!snooped_with(holder, line, SNP_UNIQUE, 1))
+          fail($sformatf("CleanUnique of O: agent %0d not sent SnpUnique with forward", holder));
+        expect_state(holder, line, CS_I, "CleanUnique of O under a pair vector");
+      end
+      expect_state(requester, line, CS_M, "CleanUnique of O under a pair vector");
+      if (env.agents[requester].cache.exists(
+              line
+          ) && env.agents[requester].cache[line].data != env.model.value(
+              line
+          ))
+        fail("CleanUnique of O under a pair vector: requester lost its own data");
+
+      // the entry is back to one pointer, and the owner supplies the next reader
+      mark_snoops(line);
+      run(6, REQ_READ_SHARED, line, txn);
+      expect_snoops(line, mask(requester), "ReadShared after the CleanUnique");
+      expect_grant(txn, CS_S, 1, "ReadShared after the CleanUnique");
+      finish_traffic();
+      if (mem_read(line) != env.model.value(line))
+        fail("CleanUnique of O under a pair vector: final memory image is not the owner's data");
+    endtask
+
+    // a woken chain successor keeps its predecessor's way pinned until its own pass
+    task test_case3_woken_successor_pin();
+      nhn_tb_txn txn;
+      nhn_tb_txn pins[$];
+      nhn_tb_txn waiters[$];
+      nhn_tb_txn writer_txn;
+      nhn_tb_txn reader_txn;
+      int unsigned set = 12;
+      line_t line = line_at(set, 1 + SfWays);
+      int held = 0;
+      int freed = 1;
+      int pinner = 2;
+      int writer = 3;
+      bit still_waiting = 0;
+      wait_init();
+
+      // every way pinned, one of them by a snoop to an agent released later
+      for (int way = 0; way < SfWays - 1; way++)
+        run(held, REQ_READ_SHARED, line_at(set, 1 + way), txn);
+      run(freed, REQ_READ_SHARED, line_at(set, SfWays), txn);
+      env.agents[held].hold_snp  = 1;
+      env.agents[freed].hold_snp = 1;
+      for (int way = 0; way < SfWays; way++)
+        pins.push_back(issue(pinner, REQ_READ_SHARED, line_at(set, 1 + way)));
+      while (!pins[SfWays-1].sent) @(posedge vif.clk);
+      wait_cycles(100);
+
+      // R1, then misses that wait for the same set, then R2 chained behind R1
+      writer_txn = issue(writer, REQ_READ_UNIQUE, line);
+      while (!writer_txn.sent) @(posedge vif.clk);
+      wait_cycles(30);
+      for (int k = 0; k < 3; k++)
+        waiters.push_back(issue(freed, REQ_READ_SHARED, line_at(set, 2 + SfWays + k)));
+      while (!waiters[2].sent) @(posedge vif.clk);
+      wait_cycles(30);
+      reader_txn = issue(pinner, REQ_READ_SHARED, line);
+      while (!reader_txn.sent) @(posedge vif.clk);
+      wait_cycles(30);
+      if (writer_txn.done || reader_txn.done) fail("request into a fully pinned set completed");
+      foreach (waiters[k]) if (waiters[k].done) fail("miss into a fully pinned set completed");
+
+      // free one way; R1 writes its line before R2's snoop is taken
+      mark_snoops(line);
+      env.agents[writer].hold_snp = 1;
+      env.agents[freed].hold_snp  = 0;
+      wait_done(writer_txn);
+      foreach (waiters[k]) if (!waiters[k].done) still_waiting = 1;
+      if (!still_waiting)
+        fail("case not reached: no miss of the set was waiting when the ReadUnique completed");
+      if (!env.agents[writer].store(line)) fail("store into the ReadUnique's line refused");
+      env.agents[writer].hold_snp = 0;
+      wait_done(reader_txn);
+      expect_grant(reader_txn, CS_S, 1, "woken ReadShared");
+      if (reader_txn.data != env.model.value(line))
+        fail("woken ReadShared did not receive the written data");
+      if (!snooped_with(writer, line, SNP_SHARED, 1))
+        fail("woken ReadShared: the writer was not sent SnpShared with forward");
+      if (snooped_with(writer, line, SNP_CLEAN_INVALID, 0))
+        fail("line back-invalidated while its chain successor was woken");
+      expect_state(writer, line, CS_O, "woken ReadShared");
+
+      env.agents[held].hold_snp = 0;
+      foreach (waiters[k]) wait_done(waiters[k]);
+      foreach (pins[k]) wait_done(pins[k]);
+      finish_traffic();
+    endtask
+
+    // requests hold every tracker outside the eviction reserve and a miss still evicts
+    task test_case6_reserve();
+      nhn_tb_txn txn;
+      nhn_tb_txn pins[$];
+      nhn_tb_txn miss;
+      nhn_tb_txn chained;
+      nhn_tb_txn refused;
+      line_t victims[$];
+      int unsigned set = 14;
+      int unsigned pin_count = NumTrackers - EvictReserve - 1;
+      int holder = 0;
+      int filler = 1;
+      int pinner = 2;
+      int requester = 3;
+      wait_init();
+      for (int way = 0; way < SfWays; way++)
+        void'(issue(filler, REQ_READ_SHARED, line_at(set, 1 + way)));
+      for (int k = 0; k < int'(pin_count); k++)
+        void'(issue(holder, REQ_READ_SHARED, line_at(1000 + k, 1)));
+      wait_quiet(20000);
+
+      env.agents[holder].hold_snp = 1;
+      for (int k = 0; k < int'(pin_count); k++)
+        pins.push_back(issue(pinner, REQ_READ_SHARED, line_at(1000 + k, 1)));
+      while (!pins[pin_count-1].sent) @(posedge vif.clk);
+      wait_cycles(100);
+      foreach (pins[k]) begin
+        if (pins[k].retried)
+          fail($sformatf("request %0d of %0d was refused a tracker", k, pin_count));
+        if (pins[k].done) fail("a request completed while its snoop was held");
+      end
+
+      // the last tracker outside the reserve, and a full set
+      mark_snoops(line_at(set, 1));
+      miss = issue(requester, REQ_READ_SHARED, line_at(set, 1 + SfWays));
+      wait_done(miss, 3000);
+      if (miss.retried) fail("miss refused a tracker with one tracker outside the reserve free");
+      expect_grant(miss, CS_E, 1, "miss into a full set with the reserve left");
+      evicted_lines(set, victims);
+      if (victims.size() != 1)
+        fail($sformatf("miss into a full set: %0d back-invalidations", victims.size()));
+      foreach (pins[k]) if (pins[k].done) fail("a request completed while its snoop was held");
+
+      // one more waits in a chain, the next is refused
+      chained = issue(requester, REQ_READ_SHARED, line_at(1000, 1));
+      while (!chained.sent) @(posedge vif.clk);
+      wait_cycles(50);
+      if (chained.retried) fail("request refused the last tracker outside the reserve");
+      refused = issue(requester, REQ_READ_SHARED, line_at(set + 1, 1));
+      while (!refused.sent && !refused.retried) @(posedge vif.clk);
+      wait_cycles(100);
+      if (refused.done) fail("request given a tracker from the eviction reserve");
+      else if (!refused.retried) fail("request outside the admission rule received no RetryAck");
+
+      env.agents[holder].hold_snp = 0;
+      foreach (pins[k]) wait_done(pins[k]);
+      wait_done(chained);
+      wait_done(refused);
+      finish_traffic();
+    endtask
+
+    // a long reset with valid flits and credits at every port, then a check that none was taken
+    task test_long_reset();
+      nhn_tb_txn probe[$];
+      int unsigned in_flight = 0;
+      int unsigned seen_before[NumAgents];
+      setup_pools();
+      traffic_knobs(5, 5, 90, 5);
+      wait_init();
+      traffic_random = 1;
+      wait_cycles(1500);
+      @(posedge vif.clk);
+      #2;
+      foreach (env.agents[a]) if (env.agents[a].outstanding() > 0) in_flight++;
+      if (in_flight == 0) fail("reset in mid-traffic found no transaction outstanding");
+      reset_noise = 1;
+      reset_strict = 1;
+      vif.rst_n = 1'b0;
+      env.model.clear();
+      wait_cycles(400);
+
+      // the noise stops a cycle before the release, so no flit is left on a port
+      reset_noise = 0;
+      traffic_random = 0;
+      wait_cycles(2);
+      @(negedge vif.clk);
+      env.agents[0].credit_busy_pct = 100;
+      vif.rst_n = 1'b1;
+      reset_strict = 0;
+      foreach (env.agents[a]) seen_before[a] = env.agents[a].rspo_seen + env.agents[a].dato_seen;
+      wait_init();
+      wait_cycles(40);
+      foreach (env.agents[a]) begin
+        nhn_tb_agent agent = env.agents[a];
+        if (agent.req_credits != ReqCredits || agent.rspi_credits != RspInCredits ||
+            agent.dati_credits != DatInCredits) begin
+          fail($sformatf(
+               "agent %0d: credits after reset REQ %0d RSP_IN %0d DAT_IN %0d",
+               a,
+               agent.req_credits,
+               agent.rspi_credits,
+               agent.dati_credits
+               ));
+        end
+        if (agent.rspo_seen + agent.dato_seen != seen_before[a] || agent.snp_q.size() != 0)
+          fail($sformatf("agent %0d received a flit after reset without a request", a));
+      end
+
+      // agent 0 returns no credit, so a home that counted reset pulses would send to it
+      probe.push_back(issue(0, REQ_READ_SHARED, line_at(17, 3)));
+      probe.push_back(issue(0, REQ_MAKE_INVALID, line_at(18, 3)));
+      wait_cycles(300);
+      foreach (probe[k]) if (probe[k].done) fail("home answered an agent that returned no credit");
+      env.agents[0].credit_busy_pct = 5;
+      foreach (probe[k]) wait_done(probe[k]);
+
+      traffic_random = 1;
+      wait_cycles(1500);
+      finish_traffic();
+    endtask
+
     task setup_pools();
       hot_lines.delete();
       hot_set_lines.delete();
@@ -1092,8 +1378,11 @@ package nhn_tb_test_pkg;
       wait_cycles(length);
       if (with_reset) begin
         nhn_tb_txn first[NumAgents];
+        int unsigned in_flight = 0;
         @(posedge vif.clk);
         #2;
+        foreach (env.agents[a]) if (env.agents[a].outstanding() > 0) in_flight++;
+        if (in_flight == 0) fail("reset in mid-traffic found no transaction outstanding");
         vif.rst_n = 1'b0;
         env.model.clear();
         wait_cycles(3 + $urandom % 12);
@@ -1116,6 +1405,7 @@ package nhn_tb_test_pkg;
         wait_cycles(length / 2);
       end
       finish_traffic();
+      expect_stalls();
       if (errors) begin
         int unsigned seen = 0;
         foreach (env.agents[a]) seen += env.agents[a].err_data_count;
@@ -1142,6 +1432,10 @@ package nhn_tb_test_pkg;
         "r5_write_held": test_r5_write_held();
         "wb_stream": test_wb_stream();
         "latency": test_latency();
+        "case1_clean_unique_dirty_owner": test_case1_clean_unique_dirty_owner();
+        "case3_woken_successor_pin": test_case3_woken_successor_pin();
+        "case6_reserve": test_case6_reserve();
+        "long_reset": test_long_reset();
         "random": test_random(0, 0, 0);
         "random_bp": test_random(1, 0, 0);
         "random_err": test_random(0, 1, 0);

@@ -81,6 +81,9 @@ module nhn_tb_top;
   logic        [ ApbDataW-1:0] apb_prdata;
   logic                        apb_pslverr;
   logic                        irq;
+  logic                        io_noise;
+
+  assign io_noise = reset_noise && !rst_n;
 
   nhn_top u_dut (
       .clk_i          (clk),
@@ -132,7 +135,7 @@ module nhn_tb_top;
       .m_axi_rdata_i  (rdata),
       .m_axi_rresp_i  (rresp),
       .m_axi_rlast_i  (rlast),
-      .s_axi_awvalid_i(1'b0),
+      .s_axi_awvalid_i(io_noise),
       .s_axi_awready_o(io_awready),
       .s_axi_awid_i   ('0),
       .s_axi_awaddr_i ('0),
@@ -140,7 +143,7 @@ module nhn_tb_top;
       .s_axi_awsize_i ('0),
       .s_axi_awburst_i('0),
       .s_axi_awqos_i  ('0),
-      .s_axi_wvalid_i (1'b0),
+      .s_axi_wvalid_i (io_noise),
       .s_axi_wready_o (io_wready),
       .s_axi_wdata_i  ('0),
       .s_axi_wstrb_i  ('0),
@@ -149,7 +152,7 @@ module nhn_tb_top;
       .s_axi_bready_i (1'b1),
       .s_axi_bid_o    (io_bid),
       .s_axi_bresp_o  (io_bresp),
-      .s_axi_arvalid_i(1'b0),
+      .s_axi_arvalid_i(io_noise),
       .s_axi_arready_o(io_arready),
       .s_axi_arid_i   ('0),
       .s_axi_araddr_i ('0),
@@ -240,6 +243,19 @@ module nhn_tb_top;
       snp_credit <= '0;
       rspo_credit <= '0;
       dato_credit <= '0;
+      if (reset_noise) begin
+        req_valid   <= '1;
+        rspi_valid  <= '1;
+        dati_valid  <= '1;
+        snp_credit  <= '1;
+        rspo_credit <= '1;
+        dato_credit <= '1;
+        for (int a = 0; a < NumAgents; a++) begin
+          req_flit[a]  <= noise_req();
+          rspi_flit[a] <= noise_rspi();
+          dati_flit[a] <= noise_dati();
+        end
+      end
     end else if (env != null) begin
       now = cycle;
       for (int a = 0; a < NumAgents; a++) begin
@@ -257,11 +273,54 @@ module nhn_tb_top;
         dato_credit[a] <= env.agents[a].dato_credit;
       end
       if (tests != null) tests.traffic();
+      env.check_touched();
       if (cycle % 64 == 0) env.check_all();
     end
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // well-formed flits, so that one taken in reset would draw a response
+  function automatic req_flit_t noise_req();
+    req_flit_t flit = '0;
+    flit.opcode = ($urandom % 2) ? REQ_READ_SHARED : REQ_MAKE_INVALID;
+    flit.addr = {line_t'({$urandom, $urandom}), LineOffW'(0)};
+    flit.txn_id = txn_t'($urandom);
+    flit.qos = class_t'($urandom);
+    return flit;
+  endfunction
+
+  function automatic rspi_flit_t noise_rspi();
+    rspi_flit_t flit = '0;
+    flit.opcode = ($urandom % 2) ? RSPI_SNP_RESP : RSPI_COMP_ACK;
+    flit.trk = trk_t'($urandom);
+    flit.kept = CS_I;
+    return flit;
+  endfunction
+
+  function automatic dati_flit_t noise_dati();
+    dati_flit_t flit = '0;
+    flit.opcode = ($urandom % 2) ? DATI_COPY_BACK : DATI_FWD_DATA;
+    flit.trk = trk_t'($urandom);
+    flit.fwd_agent = agent_t'($urandom);
+    flit.fwd_txn_id = txn_t'($urandom);
+    flit.grant = CS_S;
+    flit.beat = 1'($urandom);
+    flit.last = flit.beat;
+    flit.data = {BeatW / 32{$urandom}};
+    return flit;
+  endfunction
+
+  // stalls at the memory port
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (arvalid && !arready) stall("AR");
+      if (awvalid && !awready) stall("AW");
+      if (wvalid && !wready) stall("W");
+      if (rvalid && !rready) stall("R");
+      if (bvalid && !bready) stall("B");
+    end
+  end
 
   // credits given minus flits sent, per channel, never negative
   function automatic void credit_view(int a);
@@ -280,7 +339,9 @@ module nhn_tb_top;
   endfunction
 
   // nothing moves while the home is in reset
+  bit ready_in_reset = 1'b0;
   always @(posedge clk) begin
+    if (rst_n) ready_in_reset = 1'b0;
     if (!rst_n) begin
       if (req_credit != '0 || rspi_credit != '0 || dati_credit != '0)
         fail("credit returned during reset");
@@ -288,6 +349,11 @@ module nhn_tb_top;
       if (arvalid || awvalid || wvalid || bready && bvalid) fail("memory port active during reset");
       if (io_awready || io_wready || io_arready || io_bvalid || io_rvalid)
         fail("I/O port active during reset");
+      if (reset_strict && (rready || bready) && !ready_in_reset) begin
+        ready_in_reset = 1'b1;
+        fail($sformatf("memory port ready high during reset (RREADY %0d BREADY %0d)", rready, bready
+             ));
+      end
     end
   end
 
