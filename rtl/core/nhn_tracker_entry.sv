@@ -247,6 +247,16 @@ module nhn_tracker_entry
               pin_valid_d = 1'b0;
               phase_d     = (missed_q || replay_kick) ? TRK_REPLAY : TRK_PARK;
             end
+            // a chained Evict owns its tracker, so its Comp goes out here and not from P4
+            ACT_COMPLETE: begin
+              phase_d          = TRK_EXEC;
+              pin_valid_d      = act_i.way_valid;
+              pin_way_d        = act_i.way;
+              work_d           = '0;
+              work_d.comp_send = 1'b1;
+              buf_held_d       = 1'b0;
+              grant_d          = CS_I;
+            end
             default: begin
               phase_d = TRK_IDLE;
               free_d  = 1'b1;
@@ -421,7 +431,9 @@ module nhn_tracker_entry
           }
       };
 
-  assign wr_want_o = in_exec && work_q.wr_need && buf_held_q;
+  // snooped data is written only once every response is in, so the buffer is still held when
+  // the response that announces the data arrives
+  assign wr_want_o = in_exec && work_q.wr_need && buf_held_q && !work_q.snp_wait;
   assign wr_o = '{trk: Self, line: line_o, dbuf: buf_q};
 
   assign dbuf_want_o = in_exec && work_q.buf_want;

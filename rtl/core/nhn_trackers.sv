@@ -83,6 +83,7 @@ module nhn_trackers
   way_t         [NumTrackers-1:0]               pin_way;
   trk_mask_t                                    has_succ;
   trk_mask_t                                    free_pulse;
+  line_t        [NumTrackers-1:0]               line;
   set_hash_t    [NumTrackers-1:0]               set_hash;
   logic         [NumTrackers-1:0][RspLanes-1:0] ack_take;
 
@@ -188,7 +189,7 @@ module nhn_trackers
         .evict_o             (evict[trk]),
         .phase_o             (phase[trk]),
         .pred_o              (pred[trk]),
-        .line_o              (trk_line_o[trk]),
+        .line_o              (line[trk]),
         .qos_o               (qos[trk]),
         .src_o               (src[trk]),
         .pin_valid_o         (pin_valid[trk]),
@@ -213,6 +214,19 @@ module nhn_trackers
   end
 
   assign trk_busy_o = busy | act_alloc;
+
+  // a tracker taken at P4 shows its new line at once, because the P1 compare sees it as busy
+  for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_line
+    always_comb begin
+      trk_line_o[trk] = line[trk];
+      if (act_alloc[trk] && act_i.evict_valid && (act_i.evict_trk == trk_t'(trk))) begin
+        trk_line_o[trk] = act_i.evict_line;
+      end else if (act_alloc[trk]) begin
+        trk_line_o[trk] = addr_line(act_i.req.addr);
+      end
+    end
+  end
+
   assign trk_way_valid_o = busy & pin_valid;
   assign trk_way_o = pin_way;
   assign trk_has_succ_o = busy & has_succ;
@@ -409,12 +423,12 @@ module nhn_trackers
       err_valid_d = 1'b1;
       err_d.kind  = ERR_BAD_ACK;
       err_d.src   = src_t'(ack_bad_lane.agent);
-      err_d.addr  = {trk_line_o[ack_bad_lane.flit.trk], LineOffW'(0)};
+      err_d.addr  = {line[ack_bad_lane.flit.trk], LineOffW'(0)};
     end else if (rd_err_any) begin
       err_valid_d = 1'b1;
       err_d.kind  = ERR_MEM_READ;
       err_d.src   = src[rd_err_idx];
-      err_d.addr  = {trk_line_o[rd_err_idx], LineOffW'(0)};
+      err_d.addr  = {line[rd_err_idx], LineOffW'(0)};
     end
   end
 
@@ -449,7 +463,7 @@ module nhn_trackers
   `NHN_ASSERT_NEVER(a_rd_err_without_done, (rd_err_i & ~rd_done_i) != '0)
   `NHN_ASSERT(
       a_chain_pred_live,
-      act_valid_i && act_i.has_trk && (act_i.act == ACT_CHAIN) |-> free_pulse[act_i.pred] || (busy[act_i.pred] && (trk_line_o[act_i.pred] == addr_line(
+      act_valid_i && act_i.has_trk && (act_i.act == ACT_CHAIN) |-> free_pulse[act_i.pred] || (busy[act_i.pred] && (line[act_i.pred] == addr_line(
       act_i.req.addr))))
 
 `ifndef SYNTHESIS
@@ -483,10 +497,10 @@ module nhn_trackers
     for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
       if (busy[trk] && !evict[trk] &&
           (phase[trk] inside {TRK_EXEC, TRK_WAKE, TRK_PARK, TRK_REPLAY})) begin
-        if (head_seen.exists(trk_line_o[trk])) begin
+        if (head_seen.exists(line[trk])) begin
           line_two_heads = 1'b1;
         end
-        head_seen[trk_line_o[trk]] = 1'b1;
+        head_seen[line[trk]] = 1'b1;
       end
     end
   end
