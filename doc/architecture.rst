@@ -1,0 +1,261 @@
+Nenagh-HN microarchitecture
+===========================
+
+The home node is built around one request pipeline that owns the snoop filter.
+Every request, chained successor and replay passes through it once per
+decision, reads its SF set, compares its line with the live trackers, decides,
+and writes the final SF entry in its last stage. Trackers then carry the
+transaction through snoops, memory and data, and the data path moves lines
+between the channels, the data buffer and AXI. The port-level behaviour is
+specified in the interface specification. This document describes how it is
+built and why the storage and rates meet the requirements.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Function
+   * - ``nhn_ingress``
+     - Per-agent REQ buffers (2 slots) and credits, class selection with aging,
+       the tracker admission rule, RetryAck and credit grants
+   * - ``nhn_req_pipe``
+     - P0 to P4, SF banks and their write buffers, hazard compare, same-set
+       interlock, SF initialization walk
+   * - ``nhn_sf_decide``
+     - Combinational P3 decision from the set words, request and hazards
+   * - ``nhn_trackers``
+     - One state machine per tracker, chain links, replay waiters, CompAck,
+       deferred memory, snoop and buffer requests, completions
+   * - ``nhn_snoop``
+     - One snoop request per tracker, issue by SNP credit, response counting
+       (up to four per cycle) and the response summary
+   * - ``nhn_rsp_in``, ``nhn_rsp_out``
+     - RSP_IN buffers and credits, RSP_OUT by credit
+   * - ``nhn_data_path``
+     - DAT_IN buffers, forwarding to DAT_OUT, R cut-through, data buffer
+   * - ``nhn_mem_port``
+     - AR and AW issue, write-tracking table, read-after-write and
+       write-after-write holds, B handling
+   * - I/O port, atomic unit, register unit
+     - Later landings
+
+Request pipeline
+----------------
+
+One pass enters per cycle. P0 picks, in priority order, an SF walk operation, a
+tracker re-entry (woken successor or replay) and a new request from the
+ingress. A new request that needs a tracker takes the lowest free index at P0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle after acceptance
+     - Work
+   * - P0
+     - 1
+     - arbitration, tracker allocation, SF read issued to the bank
+   * - P1
+     - 2
+     - macro read, line and set compare against every live tracker
+   * - P2
+     - 3
+     - macro output and hazard result registered
+   * - P3
+     - 4
+     - tag compare, state decode, victim choice, decision, eviction tracker taken
+       (highest free index)
+   * - P4
+     - 5
+     - decision to the trackers, AR and snoop requests, final SF entry posted to
+       the bank write buffer, tracker-less Evict Comp
+
+AR valid and SNP valid reach the ports in the P4 cycle when their queues are
+empty, so an unloaded filter miss reaches AR, and a filter hit reaches snoop
+issue, 5 cycles after acceptance.
+
+A pass decides once and writes once. There is no SF update after snoop
+responses. Where the outcome depends on a response, P4 writes an entry that is
+safe for every response, as the interface specification describes.
+
+Hazards and chaining
+~~~~~~~~~~~~~~~~~~~~
+
+P1 compares the pass's line with every live tracker. A live tracker on the same
+line without a successor is the chain tail. The pass then chains behind it (act
+CHAIN), the predecessor records the successor, and on its own completion wakes
+it to re-enter as WAKE. A tracker frees and wakes its successor only after its
+last SF write has passed P4, and the successor's P0 is held by the same-set
+interlock until that write has reached the macro. If the predecessor frees
+between the pass's P1 and P3, its hazard bit is cleared and the pass executes on
+the set it read, which already holds the predecessor's final entry. If the
+predecessor frees after P3 has decided CHAIN, the pass is woken in its P4 cycle
+and re-enters as WAKE.
+
+A woken successor keeps its predecessor's way pin until its own pass has
+decided, so the line cannot be evicted between the wake and the re-entry.
+
+Only new passes look for a chain tail. A re-entry (WAKE or REPLAY) is already
+the oldest transaction on its line, and every other live tracker on the line is
+chained behind it, so chaining it again would make it wait for its own
+successor. Its P1 compare supplies way pins only.
+
+A pass that decides REPLAY waits for a tracker of its set or an eviction
+tracker to free. A qualifying free that happens after its P3 decision and
+before its P4 registers the waiter releases it at once, because that free
+would otherwise be missed.
+
+Same-set interlock
+~~~~~~~~~~~~~~~~~~
+
+No pass enters P0 while an older pass to the same set is in P0 to P4 or its
+write is still in the bank write buffer. Together with the single SF write at
+P4, this ensures that no pass reads a set before every older decision on it is
+written. It is the only pipeline stall besides a full write buffer.
+
+SF banks and write buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank is one port wide. A pass reads at P0 and posts its write at P4 into
+the bank's write buffer, which drains in a cycle when the bank is not read.
+Reads have priority, so a sequential stream never stalls on its own writes. A
+full buffer stalls P0 for that bank. The large build has four banks and
+sustains one pass per cycle. The small build's single bank sustains one pass
+every two cycles under a continuous write load.
+
+Eviction
+~~~~~~~~
+
+A read-type miss on a full set chooses a victim at P3. Ways pinned by a live
+tracker are skipped, pointer-mode ways are preferred, and the tree pseudo-LRU
+picks the least recently used eligible way. The request takes the way at once
+and an eviction tracker, taken from any free tracker, takes the victim's line
+and holders. It needs a data buffer first if the victim is U or O. If every way
+is pinned or no tracker is free for the eviction, the pass replays when a
+tracker of that set or any eviction tracker frees.
+
+Tracker admission
+~~~~~~~~~~~~~~~~~
+
+A request may take a tracker only if the free trackers after taking it are at
+least ``max(0, EvictReserve - live evictions)`` plus the shortfall of every class
+that has a request waiting and holds fewer trackers than its reservation.
+Eviction trackers take any free tracker. Counting live evictions against the
+reserve keeps the reserve from idling while evictions are running.
+
+P0 takes the lowest free tracker and P3 the highest, and both can allocate in
+one cycle. While a pass is in P3, P0 admits a new request only if one more
+tracker than the rule requires is free, so the two never take the same one.
+
+Snoop filter storage
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Large
+     - Small
+   * - Line address bits
+     - 38
+     - 38
+   * - Set index bits
+     - 13
+     - 11
+   * - Tag bits
+     - 25
+     - 27
+   * - State bits
+     - 2
+     - 2
+   * - Sharer bits
+     - 9
+     - 4
+   * - Entry bits
+     - 36
+     - 33
+   * - Macro word (entry, one pseudo-LRU node, spare)
+     - 39
+     - 39
+   * - Macros (2048 x 39, one port)
+     - 64 (16 ways x 4 banks)
+     - 8
+   * - Tracked lines
+     - 131072
+     - 16384
+   * - Bits per tracked line
+     - 64 x 2048 x 39 / 131072 = 39.0
+     - 8 x 2048 x 39 / 16384 = 39.0
+
+Each way's word holds one node of the set's pseudo-LRU tree (15 nodes for 16
+ways, 7 for 8), so every SF change is a read-modify-write of the whole set.
+Both builds stay below the limit of 40 bits per line. The cached capacity they
+track is 16 x 512 KiB = 8 MiB and 4 x 256 KiB = 1 MiB, exactly one entry per
+cached line.
+
+Budgets
+-------
+
+The rates assume a fixed 120-cycle memory latency and count a tracker from
+allocation to free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Figure
+     - Arithmetic
+     - Result
+   * - Miss latency
+     - acceptance to AR or snoop issue
+     - 5 cycles (limit 6)
+   * - Tracker time per streaming miss
+     - 5 to AR, 120 memory, 1 second beat, 1 DAT_OUT, 3 CompAck round trip, 1 free
+     - 131 cycles
+   * - Eviction tracker time
+     - SnpCleanInvalid out, clean response in, free
+     - 7 cycles
+   * - Large, caches filling
+     - 64 trackers less a reserve of 4, 60 / 131
+     - 0.458 lines per cycle (target 0.45)
+   * - Large, SF full
+     - 0.458 x 7 = 3.2 live evictions, so requests may hold 64 - 3.2 - 0.8 = 60
+     - 0.458
+   * - Small, caches filling
+     - 16 less a reserve of 1, 15 / 131
+     - 0.115 (target 0.11)
+   * - Small, SF full
+     - 0.115 x 7 = 0.8 live evictions, requests hold 16 - 0.8 - 0.2 = 15
+     - 0.115
+   * - Pipeline passes, SF full
+     - miss plus the agent's Evict, 2 x rate
+     - 0.92 of 1 (large), 0.23 of 0.5 (small)
+   * - Data buffers, SF full
+     - one per eviction of a U victim, rate x 7
+     - 3.2 of 16 (large), 0.8 of 6 (small)
+   * - Write tracking
+     - 0.5 lines per cycle x 122 cycles from AW to B
+     - 61 of 64 (large)
+   * - Write tracking, small
+     - 16 entries / 122 cycles
+     - 0.13 lines per cycle
+
+The large build's margin over its target is 1.8 percent, so every extra cycle on
+the miss path and every idle cycle of a tracker between free and reuse counts.
+The AXI data bus limits both builds to 0.5 lines per cycle. Class reservations
+bind only while a class has a request waiting and holds fewer trackers than its
+reservation, so streams in any mix of classes reach these rates.
+
+Verification structure
+----------------------
+
+Two Murphi models check the protocol and the pipeline (see the model results).
+SymbiYosys proves inclusion, at most one active tracker per line, and
+completion and grant within a stated bound on the formal build. The top-level
+testbench connects behavioral MOESI agents, a reordering AXI memory, a DMA
+master and an APB driver, and checks every response against the
+transaction-level reference model.

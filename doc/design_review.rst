@@ -1,0 +1,147 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work
+started, and again after the first round of fixes. Every finding below was shown
+with a failing case and has been resolved in the architecture and the interface
+specification.
+Tests are named ``<build>/<test>``. Features of a later landing are covered when
+that landing's tests pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 9 33 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Agents 4, 8 and 12 share a line under a pair vector. Agent 4's CleanUnique
+       waits while a CleanInvalid invalidates everyone and agent 5 re-reads. Agent
+       4 sees its pair bit, gets Comp without data and writes a line it no longer
+       holds.
+     - critical
+     - Only an exact listing completes CleanUnique without data. Otherwise it
+       completes as ReadUnique.
+     - ``large/r1_clean_unique``, ``small/r1_clean_unique``, protocol model
+   * - R2
+     - A chained ReadUnique reads the set before its predecessor's SF update
+       after a late snoop response, and the update then overwrites its entry.
+     - critical
+     - The P4 entry is final and there is no update pass. A tracker frees and
+       wakes its successor only after its last SF write has passed P4.
+     - ``large/r2_late_response``, ``small/r2_late_response``, pipeline model
+   * - R3
+     - A two-line DMA read with one ID gets its second line first from memory.
+       Holding R for AXI order stalls every core's reads, and I/O lines can hold
+       every data buffer.
+     - critical
+     - The I/O port owns line slots for its data and merges. R toward memory never
+       waits for I/O order or the DMA's RREADY.
+     - planned with the I/O port, which is not built yet
+   * - R4
+     - An M holder's CleanShared leaves memory stale, and an O holder's ReadUnique
+       overwrites its own dirty copy with memory data.
+     - critical
+     - Agent rules: M and O upgrade with CleanUnique or MakeUnique, CleanShared only
+       without a dirty copy, CleanInvalid, MakeInvalid and atomics only for lines
+       not held.
+     - ``large/r4_clean_shared``, ``small/r4_clean_shared``, agent model assertions
+   * - R5
+     - Sixteen agents add to one counter. An atomic's write waits behind AWREADY,
+       its tracker completes, and the next atomic reads the old value.
+     - major
+     - A tracker takes its write-tracking entry when it queues the write and
+       completes only after that.
+     - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW backpressure, then a read of the line); the shared-counter atomic test is planned with the atomic unit
+   * - R6
+     - A retried WriteBackFull loses its grant when the agent is disconnected,
+       the sweep removes the agent, and a later read returns stale memory.
+     - critical
+     - Owed and issued grants count as outstanding. Disconnect keeps granting and
+       waits for completion before the sweep.
+     - planned with retry and the register unit, which are not built yet
+   * - R7
+     - An idle agent is disconnected and reconnected and receives its credits
+       twice, so its third request overruns the buffer.
+     - critical
+     - Disconnect ends with every credit counter at zero on both sides.
+     - planned with the register unit, which is not built yet
+   * - R8
+     - A partial I/O write to an uncached line gets an R error, the merged line is
+       written and B returns OKAY.
+     - critical
+     - An R error in a merge or atomic suppresses the write and returns the
+       error, and is logged.
+     - planned with the atomic unit and the I/O port; a read error carried in CompData is exercised by ``random_err``
+   * - R9
+     - Once the SF is full every miss evicts. Two reserved eviction trackers and
+       Evicts holding trackers cap the rate well below target.
+     - critical
+     - Evict of an idle line completes without a tracker. Evictions take any free
+       tracker. The budget includes the SF-full phase.
+     - ``tput_full_seq_c1``, ``tput_full_seq_c4``, ``tput_full_rand_c1``, ``tput_full_rand_c4`` in both builds
+   * - R10
+     - Class reservations leave trackers idle (small build 0.107 lines per cycle)
+       and the formal build can never grant.
+     - critical
+     - A reservation binds only while its class has demand and a shortfall. The
+       sum with the reserve must be below the tracker count. Formal reservations
+       are zero.
+     - ``tput_*_c4`` in both builds (agents spread over four classes); the formal grant bound is planned
+   * - R11
+     - Read at P0 and write at P4 on one bank port collide on sequential streams,
+       capping the pipeline at 0.8 passes per cycle.
+     - critical
+     - Posted write buffer per bank, drained when the bank is not read. The
+       interlock holds until the write lands.
+     - ``large/tput_*_seq_*``, ``large/sf_pipe/banks``, pipeline model
+   * - R12
+     - 32 write-tracking entries at 122 cycles each carry only 0.26 lines per
+       cycle of write-backs.
+     - major
+     - 64 entries in the large build and 16 in the small.
+     - ``large/wb_stream``, ``small/wb_stream``
+   * - S1
+     - An O holder's CleanUnique under a pair vector completes as ReadUnique with
+       stale memory data, because no holder forwards.
+     - critical
+     - An agent that still holds the line keeps its own data on CompData and goes
+       to M if it was in O.
+     - ``large/case1_clean_unique_dirty_owner``, protocol model
+   * - S2
+     - I/O reads hold every line slot, so a write cannot enter and the reads wait
+       on it in ID order.
+     - critical
+     - At least one slot is kept for reads and one for writes, and a write line
+       enters only with all its data.
+     - planned with the I/O port, which is not built yet
+   * - S3
+     - A woken successor has no way pin, so its line can be evicted before it
+       re-enters, repeatedly.
+     - major
+     - The woken successor inherits its predecessor's way pin until its own pass
+       decides.
+     - ``large/case3_woken_successor_pin``, ``small/case3_woken_successor_pin``, pipeline model
+   * - S4
+     - A snoop issued to an agent during its disconnect sweep is answered after the
+       agent's credits are cleared.
+     - critical
+     - The agent leaves the snoop target sets and its pending snoops drain before
+       its credits are cleared.
+     - planned with the register unit, which is not built yet
+   * - S5
+     - Two same-ID I/O writes to one line are reordered by a retry or by class
+       selection, and the older data wins.
+     - critical
+     - The I/O port holds a line operation until older I/O operations to the same
+       line complete.
+     - planned with the I/O port, which is not built yet
+   * - S6
+     - Live evictions were not counted against the eviction reserve, so the reserve
+       of 2 ran dry under an SF-full stream and misses replayed.
+     - major
+     - The reserve counts live eviction trackers and is 4 in the large build.
+     - ``large/case6_reserve``, ``small/case6_reserve``, ``tput_full_*`` in both builds

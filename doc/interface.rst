@@ -1,0 +1,1000 @@
+Nenagh-HN interface specification
+=================================
+
+Nenagh-HN is the home node of a coherent cluster. It keeps an inclusive snoop
+filter (SF) of the lines held in the agents' private caches, orders every request
+to a line, snoops the agents that may hold it, moves data between agents, memory
+and the I/O-coherent port, and executes far atomics. This document specifies
+what is seen at the ports and registers. Where two requests can meet on one
+line or one resource, it gives the outcome or states that the order is free.
+
+Builds
+------
+
+A build is selected by its file list (``rtl/nhn_large.f``, ``rtl/nhn_small.f``,
+``rtl/nhn_formal.f``), which includes that build's ``nhn_cfg_pkg``. The formal
+build exists for the proofs only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+     - Formal
+   * - ``BuildId``
+     - 1
+     - 2
+     - 3
+   * - Caching agents (``NumAgents``)
+     - 16
+     - 4
+     - 2
+   * - SF sets x ways
+     - 8192 x 16
+     - 2048 x 8
+     - 1 x 2
+   * - SF banks
+     - 4
+     - 1
+     - 1
+   * - Sharer field
+     - 9 bits, two 4-bit pointers or 8-bit pair vector
+     - 4-bit exact vector
+     - 2-bit exact vector
+   * - Trackers (``NumTrackers``)
+     - 64
+     - 16
+     - 4
+   * - Eviction reserve (``EvictReserve``)
+     - 4
+     - 1
+     - 1
+   * - Default class reservation
+     - 1
+     - 1
+     - 0
+   * - Data line buffers
+     - 16
+     - 6
+     - 2
+   * - Memory write-tracking entries
+     - 64
+     - 16
+     - 2
+   * - I/O line slots
+     - 8
+     - 4
+     - 2
+   * - Home REQ buffer slots per agent (``ReqCredits``)
+     - 2
+     - 2
+     - 2
+   * - Home REQ buffer slots for the I/O port (``IoReqCredits``)
+     - 4
+     - 4
+     - 4
+   * - Home RSP_IN buffer slots per agent (``RspInCredits``)
+     - 4
+     - 4
+     - 4
+   * - Home DAT_IN buffer slots per agent (``DatInCredits``)
+     - 4
+     - 4
+     - 4
+
+Addresses are 44 bits and lines are 64 bytes, so a line address is 38 bits. The
+low ``log2(sets)`` bits of the line address select the SF set and the low
+``log2(banks)`` bits of the set select the bank.
+
+Clock and reset
+---------------
+
+The block has one clock (``clk_i``, 450 MHz) and one active-low asynchronous
+reset (``rst_ni``). Every output is inactive while ``rst_ni`` is low and no port
+accepts a transfer: the home returns no credit, holds every AXI ready low, and
+drives no valid. After reset is released the home writes every SF set to
+invalid, which takes 2048 cycles in every build. It returns no credit before this
+walk ends. The first credit pulse on REQ, RSP_IN and DAT_IN of every connected
+agent appears in the cycle after the walk ends, and the home then returns one
+credit per cycle until every buffer slot has been offered. The AXI manager
+issues nothing until a request needs it, and the APB port answers from the first
+cycle after reset.
+
+An agent must start every credit counter of its own at zero after the home's
+reset and must return its SNP, RSP_OUT and DAT_OUT credits one per cycle once it
+is itself out of reset. A request sent in the first cycle in which the agent
+holds a credit is accepted.
+
+Ports
+-----
+
+.. list-table:: Top-level ports (``nhn_top``)
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``req_valid_i``, ``req_flit_i``, ``req_credit_o``
+     - in, in, out
+     - ``NumAgents`` x (1, ``req_flit_t``, 1)
+     - REQ channel of each caching agent
+   * - ``snp_valid_o``, ``snp_flit_o``, ``snp_credit_i``
+     - out, out, in
+     - ``NumAgents`` x (1, ``snp_flit_t``, 1)
+     - SNP channel
+   * - ``rspi_valid_i``, ``rspi_flit_i``, ``rspi_credit_o``
+     - in, in, out
+     - ``NumAgents`` x (1, ``rspi_flit_t``, 1)
+     - RSP_IN channel (snoop responses, CompAck)
+   * - ``rspo_valid_o``, ``rspo_flit_o``, ``rspo_credit_i``
+     - out, out, in
+     - ``NumAgents`` x (1, ``rspo_flit_t``, 1)
+     - RSP_OUT channel (Comp, CompDBIDResp, RetryAck, CreditGrant)
+   * - ``dati_valid_i``, ``dati_flit_i``, ``dati_credit_o``
+     - in, in, out
+     - ``NumAgents`` x (1, ``dati_flit_t``, 1)
+     - DAT_IN channel
+   * - ``dato_valid_o``, ``dato_flit_o``, ``dato_credit_i``
+     - out, out, in
+     - ``NumAgents`` x (1, ``dato_flit_t``, 1)
+     - DAT_OUT channel
+   * - ``m_axi_*``
+     - manager
+     - ID 6, address 44, data 256
+     - AXI4 to memory (AW, W, B, AR, R)
+   * - ``s_axi_*``
+     - subordinate
+     - ID 4, address 44, data 128
+     - AXI4 I/O-coherent port, with ``s_axi_awqos_i`` and ``s_axi_arqos_i``
+   * - ``apb_*``
+     - subordinate
+     - address 12, data 32
+     - APB registers (``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pready``, ``prdata``, ``pslverr``)
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt
+
+Channels
+--------
+
+Each caching agent has its own six channels. A channel carries a valid bit and a
+packed flit in one direction and a credit pulse in the other. A sender may assert
+valid only while it holds a credit, and every valid cycle transfers one flit and
+uses one credit. The receiver returns one credit per cycle at most, each time a
+buffer slot frees. The home's counters for SNP, RSP_OUT and DAT_OUT credits are
+4 bits wide, so an agent may offer at most 15 slots on each of them.
+
+An agent must sink every SNP, RSP_OUT and DAT_OUT flit without waiting for any
+request of its own to make progress. The home sinks every RSP_IN and DAT_IN flit
+without waiting for a new request.
+
+Widths in the flit tables are given as large / small where they differ. Fields
+are listed from the most significant end.
+
+.. list-table:: REQ flit (``req_flit_t``, 60 bits)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``opcode``
+     - 5
+     - ``req_op_e``
+   * - ``addr``
+     - 44
+     - byte address; the line offset is ignored except by atomics
+   * - ``txn_id``
+     - 8
+     - requester's transaction identifier, returned in every response and data flit
+   * - ``qos``
+     - 2
+     - class, 3 highest
+   * - ``granted``
+     - 1
+     - set when the request uses a credit grant after a RetryAck
+
+.. list-table:: SNP flit (``snp_flit_t``, 60 / 56 bits)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``opcode``
+     - 3
+     - ``snp_op_e``
+   * - ``fwd``
+     - 1
+     - forward the data to the requester
+   * - ``line``
+     - 38
+     - line address
+   * - ``trk``
+     - 6 / 4
+     - tracker, echoed in the snoop response and in forwarded data
+   * - ``fwd_agent``
+     - 4 / 2
+     - requester to forward to
+   * - ``fwd_txn_id``
+     - 8
+     - requester's ``txn_id``
+
+.. list-table:: RSP_IN flit (``rspi_flit_t``, 14 / 12 bits)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``opcode``
+     - 2
+     - ``rspi_op_e``
+   * - ``trk``
+     - 6 / 4
+     - tracker named by the snoop or by the completion
+   * - ``kept``
+     - 3
+     - agent's state after the snoop (``cstate_e``)
+   * - ``fwded``
+     - 1
+     - data was forwarded to the requester
+   * - ``data_home``
+     - 1
+     - data was sent to the home with ``DATI_SNP_DATA``
+   * - ``dirty``
+     - 1
+     - the agent's copy was dirty (also set when SnpMakeInvalid drops an M or O copy)
+
+.. list-table:: RSP_OUT flit (``rspo_flit_t``, 23 / 21 bits)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``opcode``
+     - 3
+     - ``rspo_op_e``
+   * - ``txn_id``
+     - 8
+     - request's ``txn_id``
+   * - ``trk``
+     - 6 / 4
+     - tracker, to be named in CompAck and in copy-back or operand data
+   * - ``grant``
+     - 3
+     - state granted by Comp
+   * - ``qos``
+     - 2
+     - class of a RetryAck or CreditGrant
+   * - ``err``
+     - 1
+     - error completion
+
+.. list-table:: DAT_IN flit (``dati_flit_t``, 283 / 279 bits)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``opcode``
+     - 3
+     - ``dati_op_e``
+   * - ``trk``
+     - 6 / 4
+     - tracker from the snoop or from CompDBIDResp
+   * - ``fwd_agent``
+     - 4 / 2
+     - requester, for ``DATI_FWD_DATA``
+   * - ``fwd_txn_id``
+     - 8
+     - requester's ``txn_id``, for ``DATI_FWD_DATA``
+   * - ``grant``
+     - 3
+     - state the requester takes, for ``DATI_FWD_DATA``
+   * - ``dirty``
+     - 1
+     - line is dirty (copy-back and snoop data)
+   * - ``beat``
+     - 1
+     - beat index, 0 carries bytes 0 to 31
+   * - ``last``
+     - 1
+     - last beat of the message
+   * - ``data``
+     - 256
+     - beat data
+
+.. list-table:: DAT_OUT flit (``dato_flit_t``, 277 / 275 bits)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``opcode``
+     - 1
+     - ``DATO_COMP_DATA``
+   * - ``txn_id``
+     - 8
+     - request's ``txn_id``
+   * - ``trk``
+     - 6 / 4
+     - tracker, to be named in CompAck
+   * - ``grant``
+     - 3
+     - state granted to the requester
+   * - ``err``
+     - 1
+     - the data is not valid (memory read error)
+   * - ``beat``, ``last``, ``data``
+     - 1, 1, 256
+     - as on DAT_IN
+
+Every line message carries two beats, beat 0 first, except ``DATI_COPY_CANCEL``,
+which is a single flit with ``last`` set, and ``DATI_ATOMIC_DATA``, described with
+the atomics. The beats of one message may be separated by other flits on the
+same channel. Forwarded data reaches the requester through the home, which
+copies ``fwd_txn_id``, ``trk`` and ``grant`` into the DAT_OUT flit.
+
+Encodings
+---------
+
+.. list-table:: Request opcodes (``req_op_e``)
+   :header-rows: 1
+
+   * - Value
+     - Name
+     - Value
+     - Name
+   * - 0
+     - ``REQ_READ_SHARED``
+     - 9
+     - ``REQ_MAKE_INVALID``
+   * - 1
+     - ``REQ_READ_UNIQUE``
+     - 16
+     - ``REQ_ATOMIC_ADD``
+   * - 2
+     - ``REQ_CLEAN_UNIQUE``
+     - 17
+     - ``REQ_ATOMIC_SWAP``
+   * - 3
+     - ``REQ_MAKE_UNIQUE``
+     - 18
+     - ``REQ_ATOMIC_COMPARE``
+   * - 4
+     - ``REQ_WRITE_BACK_FULL``
+     - 19
+     - ``REQ_ATOMIC_SMAX``
+   * - 5
+     - ``REQ_WRITE_CLEAN_FULL``
+     - 20
+     - ``REQ_ATOMIC_SMIN``
+   * - 6
+     - ``REQ_EVICT``
+     - 21
+     - ``REQ_ATOMIC_UMAX``
+   * - 7
+     - ``REQ_CLEAN_SHARED``
+     - 22
+     - ``REQ_ATOMIC_UMIN``
+   * - 8
+     - ``REQ_CLEAN_INVALID``
+     - 24 to 26
+     - I/O line operations, never valid on an agent's REQ channel
+
+Every other value is undefined. The remaining encodings are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Encoding
+   * - ``snp_op_e``
+     - 0 SnpShared, 1 SnpUnique, 2 SnpOnce, 3 SnpCleanShared, 4 SnpCleanInvalid, 5 SnpMakeInvalid
+   * - ``cstate_e``
+     - 0 I, 1 S, 2 E, 3 O, 4 M
+   * - ``rspi_op_e``
+     - 0 SnpResp, 1 CompAck
+   * - ``rspo_op_e``
+     - 0 Comp, 1 CompDBIDResp, 2 RetryAck, 3 CreditGrant
+   * - ``dati_op_e``
+     - 0 CopyBack, 1 CopyCancel, 2 SnpData, 3 FwdData, 4 AtomicData
+   * - ``dato_op_e``
+     - 0 CompData
+
+Agent rules
+-----------
+
+The home never snoops the requester of a transaction, so the following rules
+keep an agent's own copy out of the way. A request that breaks them is not
+detected unless the error table says so, and the outcome for the line is then
+undefined.
+
+* An agent has at most one request outstanding per line. A request is
+  outstanding from the cycle it is sent until its last completion message
+  (CompData, Comp or CompDBIDResp as listed below) is received, and, for reads,
+  CleanUnique and MakeUnique, until CompAck is sent.
+* ReadShared and ReadUnique are sent only for a line in I. An agent in S, O or M
+  gains write permission with CleanUnique or MakeUnique.
+* WriteBackFull and WriteCleanFull are sent only from M or O. Evict is sent
+  only from E or S, and the line is in I from that cycle.
+* CleanShared is sent only while the agent holds no dirty copy of the line.
+  An agent in M or O sends WriteCleanFull first.
+* CleanInvalid, MakeInvalid and the atomics are sent only for a line in I.
+* E and S lines may be dropped without a request. Agents should send Evict so
+  that the SF stays precise.
+* After MakeUnique completes the agent writes the whole line.
+* On CompData for a CleanUnique, an agent that still holds the line (S or O) keeps
+  its own data and goes to M if it was in O or the grant is M, and to E
+  otherwise. An agent that lost the line takes the data and the granted state.
+* An agent sends CompAck for every CompData or Comp of a ReadShared,
+  ReadUnique, CleanUnique or MakeUnique, and for no other completion.
+
+Snoops
+------
+
+An agent answers every snoop with exactly one SnpResp that names the snoop's
+``trk``, and takes the state in the table. "fwd" means a ``DATI_FWD_DATA``
+message to the requester with the granted state given in brackets. "home dirty"
+and "home clean" mean a ``DATI_SNP_DATA`` message with ``dirty`` set or clear.
+A line the agent does not hold is answered with ``kept`` = I and no data (a
+miss). SnpShared is always sent with ``fwd`` set.
+
+.. list-table:: Agent response to snoops (state before in the header)
+   :header-rows: 1
+
+   * - Snoop
+     - M
+     - O
+     - E
+     - S
+   * - SnpShared, fwd
+     - fwd (S), keep O
+     - fwd (S), keep O
+     - fwd (S), go S
+     - keep S
+   * - SnpUnique, fwd
+     - fwd (M), go I
+     - fwd (M), go I
+     - fwd (E), go I
+     - go I
+   * - SnpUnique
+     - home dirty, go I
+     - home dirty, go I
+     - go I
+     - go I
+   * - SnpOnce
+     - home dirty, keep M
+     - home dirty, keep O
+     - home clean, keep E
+     - keep S
+   * - SnpCleanShared
+     - home dirty, go S
+     - home dirty, go S
+     - go S
+     - keep S
+   * - SnpCleanInvalid
+     - home dirty, go I
+     - home dirty, go I
+     - go I
+     - go I
+   * - SnpMakeInvalid
+     - drop, go I
+     - drop, go I
+     - go I
+     - go I
+
+A snoop may reach an agent that has a WriteBackFull or WriteCleanFull
+outstanding for the line and has not yet received CompDBIDResp. The agent then
+answers from its copy-back buffer as if it were still in the state it held when
+it sent the copy-back, and that state follows the table. When CompDBIDResp
+arrives, the agent sends ``DATI_COPY_CANCEL`` if the snoops left it in I, and
+otherwise ``DATI_COPY_BACK`` with ``dirty`` set only if it is still in M or O.
+After WriteBackFull the agent is in I. After WriteCleanFull it is in E if it was
+in M, in S if it was in O, and otherwise unchanged.
+
+SF entry
+--------
+
+.. list-table:: SF states (``sf_state_e``)
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - I (0)
+     - entry free
+   * - S (1)
+     - holders are clean and memory is current
+   * - U (2)
+     - one holder, in E or M
+   * - O (3)
+     - holders may include one dirty owner and memory may be stale
+
+In the large build the 9-bit sharer field (``sharer_ptr_t``) has a mode bit. With
+``vector`` = 0 it holds two 4-bit pointers. A single holder has ``ptr0`` equal to
+``ptr1``, and in U and O the owner is ``ptr0``. In pointer mode a dirty copy, if
+any exists, is always held by ``ptr0`` of a U or O entry, while ``ptr0`` of an O
+entry may also be a clean holder (memory is then current). With ``vector`` = 1,
+bits 7 to 0 form the pair vector, in which bit k covers agents 2k and 2k+1.
+A third holder switches the entry to the pair vector. Only ReadUnique,
+CleanUnique and MakeUnique, which leave one holder, switch it back. The small
+build has a 4-bit exact vector and the formal build a 2-bit exact vector. In
+pair-vector mode and in the exact-vector builds the owner of an O line is not
+known, so owner snoops go to every listed holder. An agent is exactly listed
+when a pointer names it or when its bit of an exact vector is set. A pair-vector
+bit never lists an agent exactly.
+
+The entry written when a request is executed is final. Where the result
+depends on a snoop response, the entry is a superset that is safe whatever the
+response.
+
+Requests
+--------
+
+R is the requester. "Holders" excludes R in every row, because the home never
+snoops the requester. A request that needs an SF entry and misses allocates one,
+which can start the eviction of another line of the set (see Eviction).
+
+.. list-table:: Home behaviour per request
+   :header-rows: 1
+   :widths: 14 14 22 14 18 18
+
+   * - Request
+     - SF before
+     - Snoops
+     - Memory
+     - SF after
+     - Completion
+   * - ReadShared
+     - I
+     - none
+     - read
+     - U, R
+     - CompData E
+   * - ReadShared
+     - S
+     - none
+     - read
+     - S, R added
+     - CompData S
+   * - ReadShared
+     - U or O, owner known
+     - SnpShared fwd to the owner, none if the owner is R
+     - read only if nothing was forwarded
+     - O, R added
+     - CompData S from the owner or memory
+   * - ReadShared
+     - O, owner unknown
+     - SnpShared fwd to every holder
+     - read only if nothing was forwarded
+     - O, R added
+     - CompData S from the owner or memory
+   * - ReadUnique
+     - I
+     - none
+     - read
+     - U, R
+     - CompData E
+   * - ReadUnique
+     - S
+     - SnpUnique to every holder
+     - read at once
+     - U, R
+     - CompData E without waiting for the snoops
+   * - ReadUnique
+     - U or O
+     - SnpUnique fwd to the owner (to every holder if the owner is unknown or is R), SnpUnique to the others
+     - read after every response, only if nothing was forwarded
+     - U, R
+     - CompData from the owner (M or E) or from memory (E)
+   * - CleanUnique
+     - R exactly listed
+     - SnpMakeInvalid to every holder
+     - none
+     - U, R
+     - Comp after every response, M if a response had ``dirty`` set, else E
+   * - CleanUnique
+     - R not exactly listed
+     - as ReadUnique
+     - as ReadUnique
+     - U, R
+     - as ReadUnique
+   * - MakeUnique
+     - any
+     - SnpMakeInvalid to every holder
+     - none
+     - U, R
+     - Comp M after every response
+   * - WriteBackFull
+     - any
+     - none
+     - write if the data is dirty
+     - see below
+     - CompDBIDResp, then the data
+   * - WriteCleanFull
+     - any
+     - none
+     - write if the data is dirty
+     - O with R as ``ptr0`` becomes S, otherwise unchanged
+     - CompDBIDResp, then the data
+   * - Evict
+     - any
+     - none
+     - none
+     - see below
+     - Comp
+   * - CleanShared
+     - any
+     - SnpCleanShared to every holder
+     - write returned dirty data
+     - O becomes S, and U becomes S when its holder is not R, otherwise unchanged
+     - Comp once the write holds its write-tracking entry
+   * - CleanInvalid
+     - any
+     - SnpCleanInvalid to every holder
+     - write returned dirty data
+     - I
+     - Comp once the write holds its write-tracking entry
+   * - MakeInvalid
+     - any
+     - SnpMakeInvalid to every holder
+     - none
+     - I
+     - Comp after every response
+   * - Atomic
+     - any
+     - SnpUnique to every holder
+     - read unless dirty data returned, then write the result
+     - I
+     - CompDBIDResp, then CompData with the old value
+
+WriteBackFull and Evict remove R from the entry. In pointer mode R is removed,
+and if R was ``ptr0`` of a U or O entry the entry becomes S (or I when no holder
+is left). With an exact vector R's bit is cleared and the entry becomes I when no
+bit is left. A pair vector is left unchanged. An Evict of ``ptr0`` from an O entry
+makes it S, because an agent that sends Evict holds no dirty copy.
+
+A ReadShared to an owner that answers with a miss (a dropped E line) reads
+memory, and the entry still becomes O with the owner pointer naming a clean or
+absent holder. This is safe because memory is then current.
+
+Completion
+----------
+
+ReadShared, ReadUnique, CleanUnique and MakeUnique complete when the requester
+sends CompAck. The home treats the line as blocked until that CompAck and every
+snoop response of the transaction are in, and only then starts the next request
+to the line. A snoop counts as done from the cycle it is issued, so the home may
+send CompData E or M while invalidations of clean copies are still in flight.
+Other agents can observe the new value only after every such invalidation has
+been answered. The CompAck may arrive before the snoop responses.
+
+WriteBackFull and WriteCleanFull complete when their data (or cancel) has
+arrived and any write holds its write-tracking entry. They have no CompAck.
+Evict is completed with Comp and has no CompAck. When the line has no
+transaction in progress, Evict is completed in the pipeline without a tracker.
+CleanShared, CleanInvalid and MakeInvalid are completed with Comp and have no
+CompAck.
+
+An atomic is answered with CompDBIDResp naming a data buffer. The agent then
+sends one ``DATI_ATOMIC_DATA`` message of two beats that holds the operand (beat 0,
+bits 63 to 0) and the compare value of a compare-swap (beat 1, bits 63 to 0).
+The address must be 8-byte aligned. Once every other copy is invalidated and the
+line is in the buffer, the operation is applied to the 64-bit word, the whole
+line is written to memory, and the old value is returned in CompData (beat 0,
+bits 63 to 0, ``grant`` = I). The atomic has no CompAck.
+The atomic unit is built in a later landing. Until then an atomic request
+invalidates the other copies but is not answered, so agents must not send one.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Two requests to one line
+     - The second waits behind the first and executes, in arrival order at the
+       request pipeline, when the first completes. It is never retried for this
+       reason. The order between requests from different agents that arrive in
+       the same cycle is free.
+   * - WriteBackFull crossing a snoop to its requester
+     - The snoop is answered from the copy-back buffer and the copy-back, when it
+       executes, finds the SF already changed. If the snoop took the dirty data
+       (forwarded or sent home), the agent later sends a cancel or clean data and
+       memory is not written. If the snoop left the line dirty (SnpShared, SnpOnce),
+       the copy-back writes it.
+   * - WriteCleanFull crossing a snoop
+     - As WriteBackFull. The agent keeps whatever state the snoop left, cleaned.
+   * - Evict crossing a snoop
+     - The agent is already in I and answers with a miss. The Evict completes
+       later and changes only an entry that still lists the agent.
+   * - CleanUnique crossing an invalidation
+     - The agent is in I when its CleanUnique executes, is no longer exactly
+       listed, and receives CompData as for ReadUnique.
+   * - CleanUnique under a pair vector, requester in O
+     - No holder forwards dirty data, so memory data is sent. The requester keeps
+       its own dirty data and goes to M.
+   * - Forwarding snoop answered with a miss
+     - The tracker reads memory after the response.
+   * - A request to a line being evicted
+     - It waits behind the eviction and then misses in the SF.
+   * - Requests to one SF set
+     - They pass through the pipeline one at a time. Requests to other sets
+       continue.
+   * - A miss whose set has every way held by live transactions, or no free tracker for the eviction
+     - It waits until a tracker of that set or an eviction tracker frees and then
+       passes the pipeline again. It is not retried.
+   * - Requests for trackers
+     - A request is accepted into a tracker only if the free trackers left after
+       it cover the eviction reserve less the live evictions, and the shortfall of
+       every other class that has a request waiting and holds fewer trackers than
+       its reservation. Otherwise it receives RetryAck.
+   * - Data buffers
+     - A transaction takes its buffer before it sends CompDBIDResp or a snoop that
+       can return data to the home, so inbound data is always sunk. Transactions
+       wait for a free buffer in no fixed order.
+   * - Write-tracking entries
+     - A memory write and a later read or write of the same line are performed in
+       that order at the AXI port. A write to a different line may pass.
+   * - An agent's request credits
+     - A request that receives RetryAck frees its slot and returns its credit.
+       Granted requests are served in class order, round robin within a class,
+       with the aging rule below.
+
+Eviction
+--------
+
+A read-type miss on a full set takes a victim way at once. Ways held by a live
+transaction (including a woken chain successor) are never chosen. Pointer-mode
+ways are preferred, and then the set's tree pseudo-LRU chooses the least recently
+used eligible way. An eviction tracker takes the victim line and its holders,
+sends SnpCleanInvalid to them, writes returned dirty data, and completes when
+every response is in and the write holds its write-tracking entry. Until it
+completes, every agent that held the victim line is listed either by the SF or
+by that tracker.
+
+Retry and credit grants
+-----------------------
+
+Classes are chosen highest first, round robin inside a class. A class that has
+waited longer than its aging threshold (in cycles) is served before higher
+classes. A request refused for lack of a tracker receives RetryAck with its class,
+and the home owes that agent a grant for that class. Grants are sent as
+CreditGrant with the class, in the same order, when a tracker can be given. The
+agent resends the request with ``granted`` set. A granted request is never
+refused again, so no requester is retried twice for one grant.
+
+RetryAck and credit grants are built in a later landing. Until then a request
+that cannot take a tracker stays in its request buffer slot until the admission
+rule lets it in, and its credit returns when it leaves the slot.
+
+Memory port
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Read
+     - ARID = tracker, ARLEN = 1, ARSIZE = 5, ARBURST = INCR, ARADDR line aligned
+   * - Write
+     - AWID = write-tracking entry, AWLEN = 1, AWSIZE = 5, AWBURST = INCR, WSTRB all ones
+   * - Ordering
+     - AR or AW to a line with a write awaiting B waits for that B
+   * - R error
+     - CompData carries ``err``. In an atomic the write is not made, the CompData
+       carries ``err``, and ``ERR_MEM_READ`` is logged
+   * - B error
+     - ``ERR_MEM_WRITE`` is logged, nothing else changes
+
+Memory read data for an agent passes from R to the requester's DAT_OUT without
+buffering. RREADY is low while that DAT_OUT has no credit or is carrying another
+message. Beats of different IDs may interleave at R.
+
+I/O-coherent port
+-----------------
+
+The I/O port is specified here and is built in a later landing. Until then
+every ready is held low and nothing is returned.
+
+The port splits each burst (INCR or WRAP, sizes up to 16 bytes) into line
+operations. A FIXED burst, or an INCR burst that crosses a 4 KiB boundary, is not
+split and is answered with SLVERR (R beats with SLVERR, or one B with SLVERR).
+A line operation takes one of the port's line slots before it enters the home.
+At least one slot is kept for reads and one for writes. A write line operation
+enters only once all its data beats are in its slot. A line operation waits
+until every older I/O operation to the same line has completed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Home action
+     - SF after
+   * - Read
+     - SnpOnce to the owner (to every holder if unknown) when the SF is U or O,
+       returned data if any, else memory read. Dirty data returned by SnpOnce is
+       not written to memory
+     - unchanged
+   * - Full-line write
+     - SnpMakeInvalid to every holder, memory write without a read
+     - I
+   * - Partial write
+     - SnpUnique to every holder, merge into returned dirty data or a memory
+       read, full-line write
+     - I
+
+R data and B responses are returned in AXI order per ID. B is sent once every
+line of the burst holds its memory B. A memory read error in a partial write
+suppresses that line's write and the burst ends with SLVERR. Up to 32 bursts may
+be outstanding.
+
+Registers
+---------
+
+The register unit is built in a later landing. Until then every APB access
+completes at once with PSLVERR set and ``irq_o`` is low. Registers are 32 bits,
+word aligned. Unused bits read as zero and ignore writes. An access to an offset
+not listed completes with PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 16 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``BUILD_ID``
+     - RO
+     - build constant
+     - [7:0] ``BuildId``, [15:8] agents, [23:16] trackers, [31:24] data buffers
+   * - 0x004
+     - ``SF_GEOMETRY``
+     - RO
+     - build constant
+     - [15:0] sets, [23:16] ways, [24] pair vector
+   * - 0x010
+     - ``CONNECT_CTRL``
+     - RW
+     - all ones
+     - bit a set requests agent a connected, clear requests it disconnected
+   * - 0x014
+     - ``CONNECT_STATUS``
+     - RO
+     - all ones
+     - bit a set when agent a is connected
+   * - 0x018
+     - ``CONNECT_BUSY``
+     - RO
+     - 0
+     - bit a set while a connect or disconnect of agent a is in progress
+   * - 0x020
+     - ``CLASS_RESERVE``
+     - RW
+     - default reservation in every field
+     - [8c+7:8c] trackers reserved for class c
+   * - 0x024
+     - ``AGING_THRESHOLD``
+     - RW
+     - 64 in every field
+     - [8c+7:8c] cycles class c may wait before it is served first
+   * - 0x030
+     - ``ERR_STATUS``
+     - RW1C
+     - 0
+     - [0] valid, [7:4] kind (``err_kind_e``), [12:8] source (agent, or ``NumAgents`` for the I/O port)
+   * - 0x034
+     - ``ERR_ADDR_LO``
+     - RO
+     - 0
+     - address bits 31 to 0 of the logged error
+   * - 0x038
+     - ``ERR_ADDR_HI``
+     - RO
+     - 0
+     - [11:0] address bits 43 to 32
+   * - 0x03C
+     - ``ERR_COUNT``
+     - RW1C
+     - 0
+     - [15:0] errors seen, saturating. Writing any value clears it
+   * - 0x040
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [0] error interrupt enable
+   * - 0x044
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - [0] error interrupt pending
+
+A write to ``CLASS_RESERVE`` whose four fields plus the eviction reserve are not
+below the tracker count completes with PSLVERR and leaves the register
+unchanged. ``ERR_STATUS`` logs the first error while ``valid`` is clear. Writing
+1 to bit 0 clears it and arms the log again. ``irq_o`` is high while
+``IRQ_STATUS[0]`` and ``IRQ_ENABLE[0]`` are both set.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Cause
+     - Action
+   * - 1 ``ERR_NO_CREDIT``
+     - flit sent without a credit
+     - flit dropped
+   * - 2 ``ERR_BAD_OPCODE``
+     - undefined request opcode
+     - error completion (Comp with ``err``), no state change
+   * - 3 ``ERR_MISALIGNED``
+     - atomic not 8-byte aligned
+     - error completion, no state change
+   * - 4 ``ERR_SECOND_REQ``
+     - second request to a line from one agent
+     - error completion, no state change
+   * - 5 ``ERR_IDLE_TRK``
+     - response or data naming an idle tracker
+     - flit dropped
+   * - 6 ``ERR_NOT_SNOOPED``
+     - snoop response from an agent the tracker did not snoop
+     - flit dropped
+   * - 7 ``ERR_BAD_ACK``
+     - CompAck that no transaction expects
+     - flit dropped
+   * - 8 ``ERR_DISCONNECTED``
+     - request without a grant from a disconnected or disconnecting agent
+     - error completion, no state change
+   * - 9 ``ERR_MEM_WRITE``
+     - B response not OKAY
+     - logged only
+   * - 10 ``ERR_MEM_READ``
+     - R error in an atomic or merge
+     - write suppressed, error returned to the requester
+
+Every error increments ``ERR_COUNT``, is logged if the log is free, and sets
+``IRQ_STATUS[0]``.
+
+Connect and disconnect
+----------------------
+
+After reset every agent is connected. Setting an agent's bit in ``CONNECT_CTRL``
+connects it: the home starts returning its REQ, RSP_IN and DAT_IN credits from
+zero, one per cycle, and sets ``CONNECT_STATUS``. Software quiesces and flushes
+an agent before it clears the bit. Disconnect then proceeds in this order:
+
+#. Requests from the agent that hold no grant receive an error completion. A
+   grant that is owed or issued counts as an outstanding transaction, so grants
+   are still issued and honoured.
+#. The home waits until every transaction of the agent has completed and every
+   snoop response it owes has arrived.
+#. The SF is swept and the agent is removed from pointer and exact-vector
+   entries. Pair-vector bits are left as they are.
+#. The agent is removed from the target set of every new snoop, and the home
+   waits until no snoop to it is pending or unanswered.
+#. Every credit counter the home keeps for the agent is cleared, and
+   ``CONNECT_STATUS`` and ``CONNECT_BUSY`` are cleared.
+
+A disconnected agent holds no credit on either side. It must clear its own
+counters when it is disconnected, so a later connect starts both sides from
+zero. Messages from a disconnected agent are dropped and logged as
+``ERR_DISCONNECTED``.
