@@ -3,6 +3,7 @@
 module nhn_req_pipe
   import nhn_cfg_pkg::*;
   import nhn_pkg::*;
+  import nhn_trk_pkg::*;
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -22,6 +23,7 @@ module nhn_req_pipe
     output logic                          reent_ready_o,
     // tracker allocation at P0
     input  trk_mask_t                     trk_busy_i,
+    input  logic        [         TrkW:0] trk_evict_count_i,
     output logic                          alloc_valid_o,
     output trk_t                          alloc_trk_o,
     output req_t                          alloc_req_o,
@@ -82,11 +84,13 @@ module nhn_req_pipe
   trk_mask_t                              free_high;
   logic                                   free_any;
   logic                                   free_single;
-  logic                                   p3_may_take;
   logic                                   alloc_ok;
   trk_t                                   free_low_idx;
   trk_t                                   free_high_idx;
   trk_mask_t                              p4_take_mask;
+  trk_mask_t                              replay_wait_q;
+  logic          [TrkW+1:0]               spare_count;
+  logic          [TrkW+1:0]               claim_count;
 
   // P2 and P3
   sf_set_words_t                          p2_words;
@@ -138,6 +142,10 @@ module nhn_req_pipe
     return op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
   endfunction
 
+  function automatic logic may_take(logic valid, logic has_trk, req_op_e op);
+    return valid && (!has_trk || may_allocate(op));
+  endfunction
+
   for (genvar stage = 1; stage <= Stages; stage++) begin : g_stage_set
     assign stage_set[stage] = line_set(addr_line(stage_req_q[stage].addr));
   end
@@ -187,11 +195,40 @@ module nhn_req_pipe
     end
   end
 
+  // parked replays
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_wait_q <= '0;
+    end else begin
+      for (int trk = 0; trk < NumTrackers; trk++) begin
+        if (reent_go && (reent_kind_i == PIPE_REPLAY) && (reent_trk_i == trk_t'(trk))) begin
+          replay_wait_q[trk] <= 1'b0;
+        end else if (act_valid_o && (p4_act_q.act == ACT_REPLAY) &&
+                     (p4_act_q.trk == trk_t'(trk))) begin
+          replay_wait_q[trk] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A new pass is held at P0 unless the free trackers, with the live eviction trackers, cover its
+  // own eviction, every older pass up to P3 and one parked replay. Otherwise newer passes keep
+  // taking the eviction tracker that a replay was woken for, and the replay parks again. Only one
+  // replay is counted, because misses parked on a pinned set would otherwise hold every request.
+  always_comb begin
+    claim_count = (TrkW + 2)'(replay_wait_q != '0) + (TrkW + 2)'(may_allocate(new_req_i.opcode));
+    for (int stage = 1; stage < Stages; stage++) begin
+      if (may_take(stage_valid_q[stage], stage_has_trk_q[stage], stage_req_q[stage].opcode)) begin
+        claim_count = claim_count + (TrkW + 2)'(1);
+      end
+    end
+  end
+  assign spare_count = (TrkW + 2)'(count_trackers(free_trk)) + (TrkW + 2)'(trk_evict_count_i);
+
   // the last free tracker stays with a P3 pass that may need it
-  assign p3_may_take = stage_valid_q[3] && (!stage_has_trk_q[3] || may_allocate(
-      stage_req_q[3].opcode
+  assign alloc_ok = free_any && (spare_count > claim_count) && !(free_single && may_take(
+      stage_valid_q[3], stage_has_trk_q[3], stage_req_q[3].opcode
   ));
-  assign alloc_ok = free_any && !(free_single && p3_may_take);
 
   // P0 arbitration
   assign reent_ready_o = !reent_block;
@@ -465,6 +502,8 @@ module nhn_req_pipe
   `NHN_ASSERT_NEVER(
       a_pipe_evict_without_trk,
       stage_valid_q[3] && !p3_chain && decide_evict_valid && (decide_act == ACT_EXECUTE) && !free_any)
+  `NHN_ASSERT_NEVER(a_pipe_replay_untracked,
+                    reent_go && (reent_kind_i == PIPE_REPLAY) && !replay_wait_q[reent_trk_i])
   `NHN_ASSERT_NEVER(a_pipe_reent_kind,
                     reent_valid_i && !(reent_kind_i inside {PIPE_WAKE, PIPE_REPLAY}))
 

@@ -278,6 +278,7 @@ module nhn_top
       .reent_req_i       (reent_req),
       .reent_ready_o     (reent_ready),
       .trk_busy_i        (trk_busy),
+      .trk_evict_count_i (trk_evict_count),
       .alloc_valid_o     (alloc_valid),
       .alloc_trk_o       (alloc_trk),
       .alloc_req_o       (alloc_req),
