@@ -151,6 +151,13 @@ P0 takes the lowest free tracker and P3 the highest, and both can allocate in
 one cycle. While a pass is in P3, P0 admits a new request only if one more
 tracker than the rule requires is free, so the two never take the same one.
 
+P0 also holds a new allocation while the free trackers plus the live eviction
+trackers do not cover the new pass's own possible eviction, every older pass in
+P1 to P3 that may take a tracker, and one parked replay. Without this a stream of
+new misses keeps taking the tracker that a replay waiting for an eviction tracker
+was woken for, and with the SF full in the small build the same replay could park
+ten times in a row.
+
 Snoop filter storage
 --------------------
 
