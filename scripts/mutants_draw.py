@@ -42,14 +42,21 @@ SKIP = re.compile(
 def body_lines(path):
     lines = path.read_text().splitlines()
     in_body = False
+    macro_depth = 0
     for number, text in enumerate(lines, start=1):
         if not in_body:
             if text.strip().startswith(");"):
                 in_body = True
             continue
         stripped = text.strip()
-        if (not stripped or SKIP.match(stripped) or "NHN_" in text or "$" in text
-                or "rst_ni" in text):
+        # checker macros and their continuation lines are not design logic
+        if "`NHN_" in text or macro_depth > 0:
+            macro_depth += text.count("(") - text.count(")")
+            macro_depth = max(macro_depth, 0)
+            continue
+        # lint sinks for unused fields carry no function
+        if (not stripped or SKIP.match(stripped) or "$" in text or "rst_ni" in text
+                or re.search(r"\bunused_", text)):
             continue
         code = text.split("//")[0]
         yield number, code.rstrip()

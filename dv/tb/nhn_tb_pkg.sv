@@ -145,6 +145,7 @@ package nhn_tb_pkg;
     line_data_t data;
     longint unsigned commit_cycle;
     longint unsigned send_cycle;
+    longint unsigned send_at;
     longint unsigned done_cycle;
   endclass
 
@@ -220,6 +221,8 @@ package nhn_tb_pkg;
     int unsigned send_busy_pct;
     bit hold_snp;
     bit hold_snp_resp;
+    bit hold_ack;
+    longint unsigned ack_release[trk_t];
     int unsigned capacity;
 
     // logs
@@ -279,6 +282,8 @@ package nhn_tb_pkg;
       dati_credits = 0;
       hold_snp = 0;
       hold_snp_resp = 0;
+      hold_ack = 0;
+      ack_release.delete();
       clear_outputs();
     endfunction
 
@@ -560,6 +565,12 @@ package nhn_tb_pkg;
       if (fwd)
         send_line(DATI_FWD_DATA, snp.trk, snp.fwd_agent, snp.fwd_txn_id, fwd_grant, dirty, data);
       if (home) send_line(DATI_SNP_DATA, snp.trk, '0, '0, CS_I, dirty, data);
+    endfunction
+
+    // a held CompAck leaves in its tracker's release cycle, or when the hold ends
+    function bit ack_held(rspi_flit_t flit);
+      if (flit.opcode != RSPI_COMP_ACK || !hold_ack) return 0;
+      return !(ack_release.exists(flit.trk) && now + 1 >= ack_release[flit.trk]);
     endfunction
 
     function void comp_ack(trk_t trk);
@@ -924,7 +935,7 @@ package nhn_tb_pkg;
         if (wire_q.size() > 0) stall("REQ");
       end else if (req_credits > 0) begin
         foreach (wire_q[k]) begin
-          if (!wire_q[k].hold) begin
+          if (!wire_q[k].hold && now + 1 >= wire_q[k].send_at) begin
             txn = wire_q[k];
             wire_q.delete(k);
             req_credits--;
@@ -955,7 +966,7 @@ package nhn_tb_pkg;
         if (rspi_out.size() > 0) stall("RSP_IN");
       end else if (rspi_credits > 0) begin
         foreach (rspi_out[k]) begin
-          if (!(rspi_is_snp[k] && hold_snp_resp)) begin
+          if (!(rspi_is_snp[k] && hold_snp_resp) && !ack_held(rspi_out[k])) begin
             rspi_valid = 1;
             rspi_flit  = rspi_out[k];
             rspi_log.push_back('{flit: rspi_flit, cycle: now + 1});

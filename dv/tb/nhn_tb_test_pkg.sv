@@ -187,6 +187,7 @@ package nhn_tb_test_pkg;
       if (name.len() > 5 && name.substr(0, 4) == "tput_") return 120000;
       if (name.len() >= 6 && name.substr(0, 5) == "random") return 150000;
       if (name == "wb_stream") return 60000;
+      if (name == "m2_last_tracker_p0_p3") return 150000;
       return 40000;
     endfunction
 
@@ -425,6 +426,7 @@ package nhn_tb_test_pkg;
         env.agents[a].capacity = 0;
         env.agents[a].hold_snp = 0;
         env.agents[a].hold_snp_resp = 0;
+        env.agents[a].hold_ack = 0;
         foreach (env.agents[a].wire_q[k]) env.agents[a].wire_q[k].hold = 0;
       end
       mem_hold_aw = 0;
@@ -1277,6 +1279,410 @@ package nhn_tb_test_pkg;
       finish_traffic();
     endtask
 
+    // a request sent in a chosen cycle, committed in the agent well before it
+    function nhn_tb_txn issue_at(int a, req_op_e op, line_t line, longint unsigned cycle);
+      nhn_tb_txn txn = issue(a, op, line);
+      txn.send_at = cycle;
+      return txn;
+    endfunction
+
+    task wait_sent(nhn_tb_txn txn);
+      int unsigned waited = 0;
+      while (!txn.sent && !txn.done) begin
+        if (waited++ > 3000) begin
+          fail($sformatf("agent %0d opcode %0d line %h never sent", txn.agent, txn.op, txn.line));
+          finish_report();
+        end
+        @(posedge vif.clk);
+      end
+    endtask
+
+    // like wait_done, but a miss is reported and the test goes on
+    task wait_done_within(nhn_tb_txn txn, int unsigned limit, output bit done);
+      int unsigned waited = 0;
+      while (!txn.done && waited < limit) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      done = txn.done;
+    endtask
+
+    // the prober's ReadUnique must snoop the holder, or the SF lost it
+    task expect_listed(int holder, line_t line, int prober, string what);
+      nhn_tb_txn txn;
+      if (env.agents[holder].state(line) == CS_I) begin
+        fail($sformatf("%s: agent %0d no longer holds line %h", what, holder, line));
+        return;
+      end
+      mark_snoops(line);
+      run(prober, REQ_READ_UNIQUE, line, txn);
+      if (env.agents[holder].snoops_seen(line) == snoop_mark[holder])
+        fail($sformatf("%s: agent %0d holds line %h but was not snooped", what, holder, line));
+      expect_state(holder, line, CS_I, what);
+    endtask
+
+    function void expect_offsets(bit seen[int], int low, int high, string what);
+      for (int offset = low; offset <= high; offset++) begin
+        if (!seen.exists(offset))
+          fail($sformatf("case not reached: %s never %0d cycles after acceptance", what, offset));
+      end
+    endfunction
+
+    function longint unsigned first_snoop(int a, line_t line, longint unsigned since);
+      foreach (env.agents[a].snp_log[k]) begin
+        if (env.agents[a].snp_log[k].cycle >= since && env.agents[a].snp_log[k].flit.line == line)
+          return env.agents[a].snp_log[k].cycle;
+      end
+      return 0;
+    endfunction
+
+    // the predecessor's CompAck lands around the successor's chain decision
+    task test_m1_pred_frees_at_chain();
+      bit seen[int];
+      int first = 0;
+      int second = 1;
+      int prober = 2;
+      wait_init();
+      env.agents[first].hold_ack = 1;
+      for (int delay = 0; delay <= 11; delay++) begin
+        nhn_tb_txn pred;
+        nhn_tb_txn succ;
+        line_t line = line_at(300 + delay, 1);
+        longint unsigned start;
+        longint unsigned ack_cycle;
+        longint unsigned snoop_cycle;
+
+        pred = issue(first, REQ_READ_SHARED, line);
+        wait_done(pred);
+        start = now + 8;
+        succ = issue_at(second, REQ_READ_SHARED, line, start);
+        env.agents[first].ack_release[pred.trk] = start + delay;
+        wait_done(succ);
+        env.agents[first].ack_release.delete(pred.trk);
+
+        ack_cycle   = rspi_cycle(first, RSPI_COMP_ACK, pred.trk, pred.send_cycle);
+        snoop_cycle = first_snoop(first, line, succ.send_cycle);
+        if (succ.retried) fail("request behind a live tracker on its line was retried");
+        if (ack_cycle != 0 && !succ.retried) seen[int'(ack_cycle)-int'(succ.send_cycle)] = 1;
+        $display("RESULT m1 CompAck %0d cycles after acceptance, snoop after %0d",
+                 int'(ack_cycle) - int'(succ.send_cycle),
+                 int'(snoop_cycle) - int'(succ.send_cycle));
+        expect_grant(succ, CS_S, 1, "successor of a freeing predecessor");
+        if (succ.data != env.model.value(line))
+          fail("successor of a freeing predecessor: stale data");
+        if (!snooped_with(first, line, SNP_SHARED, 1))
+          fail("successor of a freeing predecessor: holder not sent SnpShared with forward");
+        expect_state(first, line, CS_S, "predecessor after the forward");
+        expect_listed(first, line, prober, "predecessor after the forward");
+      end
+      expect_offsets(seen, 1, 9, "the predecessor's CompAck landed");
+      finish_traffic();
+    endtask
+
+    // one free tracker, wanted by an eviction at P3 and a new request at P0
+    task test_m2_last_tracker_p0_p3();
+      int holder = 0;
+      int trigger = 1;
+      int pinner = 2;
+      int filler = 3;
+      int unsigned pin_count = NumTrackers - EvictReserve - 2;
+      int unsigned attempts = 6;
+      bit reached = 0;
+      wait_init();
+
+      // victims of the held evictions, and the sets the misses go to
+      for (int attempt = 0; attempt < int'(attempts); attempt++) begin
+        for (int r = 0; r < int'(EvictReserve); r++) begin
+          for (int way = 0; way < SfWays; way++) begin
+            void'(issue(holder, REQ_READ_SHARED, line_at(500 + attempt * 8 + r, 1 + way)));
+          end
+        end
+        for (int way = 0; way < SfWays; way++) begin
+          void'(issue(filler, REQ_READ_SHARED, line_at(600 + attempt, 1 + way)));
+        end
+      end
+      wait_quiet(60000);
+
+      for (int attempt = 0; attempt < int'(attempts); attempt++) begin
+        nhn_tb_txn txn;
+        nhn_tb_txn pins[$];
+        nhn_tb_txn probes[3];
+        nhn_tb_txn miss;
+        nhn_tb_txn fresh;
+        bit live_pins[trk_t];
+        bit live_evictions[trk_t];
+        trk_t evict_trk;
+        line_t victims[$];
+        int unsigned set = 600 + attempt;
+        int offset = attempt + 1;
+        int fresh_offset;
+        bit calibrated;
+        bit miss_done;
+        bit stalled;
+        longint unsigned start;
+        longint unsigned evict_rsp;
+        longint unsigned probe_free;
+        longint unsigned probe_ack;
+        longint unsigned miss_ack;
+        longint unsigned fresh_ar;
+
+        // evictions held at the holder use up the reserve
+        env.agents[holder].hold_snp = 1;
+        for (int r = 0; r < int'(EvictReserve); r++) begin
+          run(trigger, REQ_READ_SHARED, line_at(500 + attempt * 8 + r, 1 + SfWays), txn);
+        end
+        wait_cycles(20);
+        if (env.agents[holder].snp_q.size() != EvictReserve)
+          fail($sformatf(
+               "case not reached: %0d evictions held, expected %0d",
+               env.agents[holder].snp_q.size(),
+               EvictReserve
+               ));
+        foreach (env.agents[holder].snp_q[k]) live_evictions[env.agents[holder].snp_q[k].trk] = 1;
+
+        // every other tracker but two waits for a held CompAck
+        env.agents[pinner].hold_ack = 1;
+        for (int k = 0; k < int'(pin_count); k++) begin
+          pins.push_back(issue(pinner, REQ_READ_SHARED, line_at(1000 + k, 2 + attempt)));
+        end
+        foreach (pins[k]) wait_done(pins[k]);
+        foreach (pins[k]) begin
+          if (pins[k].retried) fail("request refused a tracker while the reserve was in use");
+          if (live_pins.exists(pins[k].trk) || live_evictions.exists(pins[k].trk))
+            fail($sformatf("tracker %0d held twice", pins[k].trk));
+          live_pins[pins[k].trk] = 1;
+        end
+
+        // two free: the next two requests are taken and a third is refused
+        start = now + 8;
+        probes[0] = issue_at(trigger, REQ_READ_SHARED, line_at(700 + attempt, 1), start);
+        probes[1] = issue_at(filler, REQ_READ_SHARED, line_at(700 + attempt, 2), start + 1);
+        probes[2] = issue_at(holder, REQ_READ_SHARED, line_at(700 + attempt, 3), start + 2);
+        foreach (probes[k]) wait_done(probes[k]);
+        probe_free = rspi_cycle(trigger, RSPI_COMP_ACK, probes[0].trk, probes[0].send_cycle);
+        probe_ack  = rspi_cycle(filler, RSPI_COMP_ACK, probes[1].trk, probes[1].send_cycle);
+        if (probe_ack != 0 && (probe_free == 0 || probe_ack < probe_free)) probe_free = probe_ack;
+        calibrated = !probes[0].retried && !probes[1].retried &&
+            (probes[2].retried || mem_ar_cycle[probes[2].line] > probe_free);
+        if (!calibrated)
+          $display(
+              "RESULT m2 attempt %0d free trackers not two (retried %0d %0d %0d)",
+              attempt,
+              probes[0].retried,
+              probes[1].retried,
+              probes[2].retried
+          );
+        wait_cycles(40);
+
+        // the miss needs the last tracker at P3, the new request asks for it at P0
+        mark_snoops(line_at(set, 1));
+        start = now + 8;
+        miss  = issue_at(trigger, REQ_READ_SHARED, line_at(set, 1 + SfWays), start);
+        fresh = issue_at(filler, REQ_READ_SHARED, line_at(710 + attempt, 1), start + offset);
+        wait_sent(fresh);
+        fresh_offset = int'(fresh.send_cycle) - int'(miss.send_cycle);
+        wait_done_within(miss, 400, miss_done);
+        stalled = !miss_done;
+        if (stalled) begin
+          // the miss waits for an eviction tracker, which only the holder can free
+          env.agents[holder].hold_snp = 0;
+          wait_done(miss);
+        end
+        wait_done(fresh);
+
+        evicted_lines(set, victims);
+        evict_trk = '0;
+        evict_rsp = 0;
+        if (victims.size() != 1) begin
+          fail($sformatf("miss into a full set: %0d back-invalidations", victims.size()));
+        end else begin
+          foreach (env.agents[filler].snp_log[k]) begin
+            if (env.agents[filler].snp_log[k].flit.line == victims[0])
+              evict_trk = env.agents[filler].snp_log[k].flit.trk;
+          end
+          evict_rsp = rspi_cycle(filler, RSPI_SNP_RESP, evict_trk, mark_cycle);
+          expect_state(filler, victims[0], CS_I, "victim of the miss");
+        end
+
+        // no tracker given twice
+        if (miss.retried) fail("miss refused a tracker with two free");
+        expect_grant(miss, CS_E, 1, "miss with the last tracker");
+        expect_grant(fresh, CS_E, 1, "request beside the eviction");
+        miss_ack = rspi_cycle(trigger, RSPI_COMP_ACK, miss.trk, miss.send_cycle);
+        fresh_ar = mem_ar_cycle.exists(fresh.line) ? mem_ar_cycle[fresh.line] : 0;
+        if (live_pins.exists(
+                miss.trk
+            ) || live_pins.exists(
+                fresh.trk
+            ) || victims.size() == 1 && live_pins.exists(
+                evict_trk
+            ))
+          fail("a tracker waiting for a held CompAck was taken again");
+        if (!stalled && (live_evictions.exists(
+                miss.trk
+            ) || live_evictions.exists(
+                fresh.trk
+            ) || victims.size() == 1 && live_evictions.exists(
+                evict_trk
+            )))
+          fail("a tracker of a held eviction was taken again");
+        if (miss.trk == fresh.trk && fresh_ar <= miss_ack)
+          fail($sformatf("miss and new request share tracker %0d", miss.trk));
+        if (victims.size() == 1) begin
+          if (evict_trk == miss.trk) fail("miss and its eviction share a tracker");
+          if (evict_trk == fresh.trk && fresh_ar <= evict_rsp)
+            fail($sformatf(
+                 "new request read memory as tracker %0d at cycle %0d, while the eviction on that tracker was answered at %0d",
+                 fresh.trk,
+                 fresh_ar,
+                 evict_rsp
+                 ));
+        end
+        $display(
+            "RESULT m2 attempt %0d request %0d cycles after the miss, retried %0d, miss stalled %0d",
+            attempt, fresh_offset, fresh.retried, stalled);
+        if (calibrated && fresh_offset == 3 && !miss.retried && victims.size() == 1 &&
+            env.agents[pinner].rspi_out.size() >= pin_count && !stalled &&
+            env.agents[holder].snp_q.size() == EvictReserve)
+          reached = 1;
+
+        // release everything and check the SF still lists every holder
+        env.agents[holder].hold_snp = 0;
+        env.agents[pinner].hold_ack = 0;
+        wait_quiet(20000);
+        expect_listed(trigger, miss.line, pinner, "miss with the last tracker");
+        expect_listed(filler, fresh.line, pinner, "request beside the eviction");
+        expect_listed(pinner, pins[0].line, filler, "held request");
+      end
+      if (!reached)
+        fail("case not reached: no request met the eviction in P3 with one tracker free");
+      finish_traffic();
+    endtask
+
+    // a replayed miss whose pinning tracker frees around its decision
+    task test_m3_replay_free_in_flight();
+      bit seen[int];
+      int pinner = 0;
+      int requester = 1;
+      int prober = 2;
+      wait_init();
+      for (int delay = 0; delay <= 11; delay++) begin
+        nhn_tb_txn pins[$];
+        nhn_tb_txn miss;
+        nhn_tb_txn freed;
+        line_t victims[$];
+        int unsigned set = 400 + delay;
+        longint unsigned start;
+        longint unsigned ack_cycle;
+        bit done;
+
+        env.agents[pinner].hold_ack = 1;
+        for (int way = 0; way < SfWays; way++) begin
+          pins.push_back(issue(pinner, REQ_READ_SHARED, line_at(set, 1 + way)));
+        end
+        foreach (pins[k]) wait_done(pins[k]);
+        freed = pins[delay%SfWays];
+
+        mark_snoops(line_at(set, 1));
+        start = now + 8;
+        miss = issue_at(requester, REQ_READ_SHARED, line_at(set, 1 + SfWays), start);
+        env.agents[pinner].ack_release[freed.trk] = start + delay;
+        wait_done_within(miss, 600, done);
+        env.agents[pinner].ack_release.delete(freed.trk);
+        ack_cycle = rspi_cycle(pinner, RSPI_COMP_ACK, freed.trk, freed.send_cycle);
+        if (ack_cycle != 0) seen[int'(ack_cycle)-int'(miss.send_cycle)] = 1;
+        $display("RESULT m3 CompAck %0d cycles after acceptance, miss complete %0d",
+                 int'(ack_cycle) - int'(miss.send_cycle), done);
+        if (!done) begin
+          fail($sformatf(
+               "replayed miss hung: CompAck of its set's tracker %0d cycles after acceptance",
+               int'(ack_cycle) - int'(miss.send_cycle)
+               ));
+          env.agents[pinner].hold_ack = 0;
+          wait_done(miss);
+        end
+
+        expect_grant(miss, CS_E, 1, "replayed miss");
+        evicted_lines(set, victims);
+        if (victims.size() != 1 || victims[0] != freed.line) begin
+          fail($sformatf(
+               "replayed miss: %0d back-invalidations, first line %h, expected line %h",
+               victims.size(),
+               victims.size() > 0 ? victims[0] : '0,
+               freed.line
+               ));
+        end
+        env.agents[pinner].hold_ack = 0;
+        wait_quiet(20000);
+        expect_listed(requester, miss.line, prober, "replayed miss");
+        expect_listed(pinner, pins[(delay+1)%SfWays].line, prober, "pinned line");
+      end
+      expect_offsets(seen, 1, 9, "the pinning tracker's CompAck landed");
+      finish_traffic();
+    endtask
+
+    // a woken successor with its own successor already chained
+    task test_m4_wake_with_queued_successor();
+      int first = 0;
+      int second = 1;
+      int third = 2;
+      int prober = 3;
+      bit reached = 0;
+      wait_init();
+      env.agents[first].hold_ack = 1;
+      for (int attempt = 0; attempt <= 9; attempt++) begin
+        nhn_tb_txn head;
+        nhn_tb_txn middle;
+        nhn_tb_txn tail;
+        nhn_tb_txn txn;
+        line_t line = line_at(800 + attempt, 1);
+        line_data_t written;
+        longint unsigned start;
+        longint unsigned ack_at;
+        longint unsigned ack_cycle;
+        int tail_offset = (attempt == 0) ? -15 : attempt - 7;
+
+        head = issue(first, REQ_READ_UNIQUE, line);
+        wait_done(head);
+        if (!env.agents[first].store(line)) fail("store into the head's E line refused");
+        written = env.model.value(line);
+
+        // the middle request always chains, the tail arrives around the head's CompAck
+        start = now + 8;
+        ack_at = start + 24;
+        middle = issue_at(second, REQ_READ_SHARED, line, start);
+        tail = issue_at(third, REQ_READ_UNIQUE, line, longint'(ack_at) + tail_offset);
+        env.agents[first].ack_release[head.trk] = ack_at;
+        wait_done(middle);
+        wait_done(tail);
+        env.agents[first].ack_release.delete(head.trk);
+
+        ack_cycle = rspi_cycle(first, RSPI_COMP_ACK, head.trk, head.send_cycle);
+        $display(
+            "RESULT m4 tail %0d cycles after the head's CompAck, middle done %0d, tail done %0d",
+            int'(tail.send_cycle) - int'(ack_cycle), int'(middle.done_cycle) - int'(ack_cycle),
+            int'(tail.done_cycle) - int'(ack_cycle));
+        if (middle.retried || tail.retried)
+          fail("request behind a live tracker on its line was retried");
+        if (ack_cycle == 0) fail("head CompAck never sent");
+        if (middle.done_cycle <= ack_cycle || tail.done_cycle <= ack_cycle)
+          fail("chained request completed before the head's CompAck");
+        if (tail.done_cycle <= middle.done_cycle) fail("chained requests completed out of order");
+        if (tail.send_cycle + 2 < ack_cycle && middle.send_cycle < tail.send_cycle) reached = 1;
+
+        expect_grant(middle, CS_S, 1, "woken ReadShared");
+        if (middle.data != written) fail("woken ReadShared did not receive the written data");
+        expect_grant(tail, CS_M, 1, "ReadUnique behind the woken ReadShared");
+        if (tail.data != written) fail("ReadUnique behind the woken ReadShared: stale data");
+        expect_state(first, line, CS_I, "owner after the ReadUnique");
+        expect_state(second, line, CS_I, "sharer after the ReadUnique");
+        if (!env.agents[third].store(line)) fail("store into the tail's M line refused");
+        expect_listed(third, line, prober, "ReadUnique behind the woken ReadShared");
+      end
+      if (!reached) fail("case not reached: no request was chained behind a chained request");
+      finish_traffic();
+    endtask
+
     // a long reset with valid flits and credits at every port, then a check that none was taken
     task test_long_reset();
       nhn_tb_txn probe[$];
@@ -1436,6 +1842,10 @@ package nhn_tb_test_pkg;
         "case3_woken_successor_pin": test_case3_woken_successor_pin();
         "case6_reserve": test_case6_reserve();
         "long_reset": test_long_reset();
+        "m1_pred_frees_at_chain": test_m1_pred_frees_at_chain();
+        "m2_last_tracker_p0_p3": test_m2_last_tracker_p0_p3();
+        "m3_replay_free_in_flight": test_m3_replay_free_in_flight();
+        "m4_wake_with_queued_successor": test_m4_wake_with_queued_successor();
         "random": test_random(0, 0, 0);
         "random_bp": test_random(1, 0, 0);
         "random_err": test_random(0, 1, 0);
