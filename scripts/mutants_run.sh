@@ -7,6 +7,7 @@ JOBS=${JOBS:-2}
 MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-300}
 VERILATOR=${VERILATOR:-verilator}
 SIM_FLAGS="--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 1 \
+--x-assign unique --x-initial unique \
 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0"
 ci_only=0
 ids=()
@@ -23,6 +24,7 @@ if [[ ! -f $TABLE ]]; then
 fi
 root=$(pwd)
 work=$root/$BUILD_DIR/mutants
+rm -rf "$work/baseline"
 mkdir -p "$work"
 
 # rows to run
@@ -39,7 +41,7 @@ fi
 
 # build and run one test of one tree; prints pass, fail, timeout or nobuild
 run_test() {
-  local tree=$1 build=$2 name=$3 seed=$4 out=$5 bench top flist
+  local tree=$1 build=$2 name=$3 seed=$4 out=$5 obj=${6:-$5/obj} bench top flist
   bench=${name%%/*}
   if [[ $bench == "$name" ]]; then
     bench=tb
@@ -51,12 +53,12 @@ run_test() {
   fi
   mkdir -p "$out"
   # shellcheck disable=SC2086
-  if ! (cd "$tree" && $VERILATOR $SIM_FLAGS -Mdir "$out/obj" -o sim -f "rtl/nhn_$build.f" \
-      -f "$flist" --top-module "$top") >"$out/compile.log" 2>&1; then
+  if [[ ! -x $obj/sim ]] && ! (cd "$tree" && $VERILATOR $SIM_FLAGS -Mdir "$obj" -o sim \
+      -f "rtl/nhn_$build.f" -f "$flist" --top-module "$top") >"$out/compile.log" 2>&1; then
     echo nobuild
     return
   fi
-  (cd "$tree" && timeout "$MUTANT_TIMEOUT" "$out/obj/sim" +TEST="$name" +SEED="$seed" \
+  (cd "$tree" && timeout "$MUTANT_TIMEOUT" "$obj/sim" +TEST="$name" +SEED="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 </dev/null) >"$out/run.log" 2>&1
   local rc=$?
   if [[ $rc -eq 124 ]]; then
@@ -110,7 +112,10 @@ while read -r build name seed; do
     baseline_ok=0
     continue
   fi
-  result=$(run_test "$root" "$build" "$name" "$seed" "$work/baseline/$build.${name//\//.}.$seed")
+  bench=${name%%/*}
+  [[ $bench == "$name" ]] && bench=tb
+  result=$(run_test "$root" "$build" "$name" "$seed" "$work/baseline/$build.${name//\//.}.$seed" \
+    "$work/baseline/$build.$bench.obj")
   echo "baseline $build $name $seed: $result"
   [[ $result == pass ]] || baseline_ok=0
 done <"$work/tests.txt"
