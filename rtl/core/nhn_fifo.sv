@@ -6,26 +6,26 @@ module nhn_fifo #(
     localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              push_i,
-    input  data_t             data_i,
-    output logic              full_o,
-    input  logic              pop_i,
-    output data_t             data_o,
-    output logic              empty_o,
-    output logic [CountW-1:0] count_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               push_i,
+    input  data_t              data_i,
+    output logic               full_o,
+    input  logic               pop_i,
+    output data_t              data_o,
+    output logic               empty_o,
+    output logic  [CountW-1:0] count_o
 );
 
-  data_t             mem_q[Depth];
-  logic [PtrW-1:0]   rd_ptr_q;
-  logic [PtrW-1:0]   wr_ptr_q;
-  logic [CountW-1:0] count_q;
+  data_t              mem_q    [Depth];
+  logic  [  PtrW-1:0] rd_ptr_q;
+  logic  [  PtrW-1:0] wr_ptr_q;
+  logic  [CountW-1:0] count_q;
 
-  assign full_o = (count_q == CountW'(Depth));
+  assign full_o  = (count_q == CountW'(Depth));
   assign empty_o = (count_q == '0);
   assign count_o = count_q;
-  assign data_o = mem_q[rd_ptr_q];
+  assign data_o  = mem_q[rd_ptr_q];
 
   function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] ptr);
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + PtrW'(1);

@@ -1,15 +1,15 @@
 `include "nhn_assert.svh"
 
 module nhn_rr_arb #(
-    parameter int unsigned Width = 4,
-    localparam int unsigned IdxW = (Width > 1) ? $clog2(Width) : 1
+    parameter  int unsigned Width = 4,
+    localparam int unsigned IdxW  = (Width > 1) ? $clog2(Width) : 1
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic [Width-1:0] req_i,
     input  logic             advance_i,
     output logic [Width-1:0] gnt_o,
-    output logic [IdxW-1:0]  idx_o,
+    output logic [ IdxW-1:0] idx_o,
     output logic             valid_o
 );
 

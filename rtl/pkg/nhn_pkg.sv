@@ -102,12 +102,12 @@ package nhn_pkg;
   } req_op_e;
 
   typedef enum logic [2:0] {
-    SNP_SHARED         = 3'd0,
-    SNP_UNIQUE         = 3'd1,
-    SNP_ONCE           = 3'd2,
-    SNP_CLEAN_SHARED   = 3'd3,
-    SNP_CLEAN_INVALID  = 3'd4,
-    SNP_MAKE_INVALID   = 3'd5
+    SNP_SHARED        = 3'd0,
+    SNP_UNIQUE        = 3'd1,
+    SNP_ONCE          = 3'd2,
+    SNP_CLEAN_SHARED  = 3'd3,
+    SNP_CLEAN_INVALID = 3'd4,
+    SNP_MAKE_INVALID  = 3'd5
   } snp_op_e;
 
   // cache state of an agent, as carried in responses and data
@@ -127,25 +127,23 @@ package nhn_pkg;
 
   // home to agent responses
   typedef enum logic [2:0] {
-    RSPO_COMP          = 3'd0,
-    RSPO_COMP_DBID     = 3'd1,
-    RSPO_RETRY_ACK     = 3'd2,
-    RSPO_CREDIT_GRANT  = 3'd3
+    RSPO_COMP         = 3'd0,
+    RSPO_COMP_DBID    = 3'd1,
+    RSPO_RETRY_ACK    = 3'd2,
+    RSPO_CREDIT_GRANT = 3'd3
   } rspo_op_e;
 
   // agent to home data
   typedef enum logic [2:0] {
-    DATI_COPY_BACK     = 3'd0,
-    DATI_COPY_CANCEL   = 3'd1,
-    DATI_SNP_DATA      = 3'd2,
-    DATI_FWD_DATA      = 3'd3,
-    DATI_ATOMIC_DATA   = 3'd4
+    DATI_COPY_BACK   = 3'd0,
+    DATI_COPY_CANCEL = 3'd1,
+    DATI_SNP_DATA    = 3'd2,
+    DATI_FWD_DATA    = 3'd3,
+    DATI_ATOMIC_DATA = 3'd4
   } dati_op_e;
 
   // home to agent data
-  typedef enum logic [0:0] {
-    DATO_COMP_DATA = 1'b0
-  } dato_op_e;
+  typedef enum logic [0:0] {DATO_COMP_DATA = 1'b0} dato_op_e;
 
   // REQ: agent to home
   typedef struct packed {
@@ -220,9 +218,9 @@ package nhn_pkg;
   } sf_state_e;
 
   typedef struct packed {
-    tag_t                 tag;
-    sf_state_e            state;
-    logic [SharerW-1:0]   sharers;
+    tag_t               tag;
+    sf_state_e          state;
+    logic [SharerW-1:0] sharers;
   } sf_entry_t;
 
   typedef logic [SfWordW-1:0] sf_word_t;
@@ -232,9 +230,9 @@ package nhn_pkg;
 
   // the sharer field of the large build: mode bit, then two pointers or the pair vector
   typedef struct packed {
-    logic             vector;
-    logic [PtrW-1:0]  ptr1;
-    logic [PtrW-1:0]  ptr0;
+    logic            vector;
+    logic [PtrW-1:0] ptr1;
+    logic [PtrW-1:0] ptr0;
   } sharer_ptr_t;
 
   // decoded view of an entry

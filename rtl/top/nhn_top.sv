@@ -4,262 +4,263 @@ module nhn_top
   import nhn_cfg_pkg::*;
   import nhn_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // caching agents: REQ
-    input  agent_mask_t                         req_valid_i,
-    input  req_flit_t   [NumAgents-1:0]         req_flit_i,
-    output agent_mask_t                         req_credit_o,
+    input  agent_mask_t                 req_valid_i,
+    input  req_flit_t   [NumAgents-1:0] req_flit_i,
+    output agent_mask_t                 req_credit_o,
     // caching agents: SNP
-    output agent_mask_t                         snp_valid_o,
-    output snp_flit_t   [NumAgents-1:0]         snp_flit_o,
-    input  agent_mask_t                         snp_credit_i,
+    output agent_mask_t                 snp_valid_o,
+    output snp_flit_t   [NumAgents-1:0] snp_flit_o,
+    input  agent_mask_t                 snp_credit_i,
     // caching agents: RSP_IN
-    input  agent_mask_t                         rspi_valid_i,
-    input  rspi_flit_t  [NumAgents-1:0]         rspi_flit_i,
-    output agent_mask_t                         rspi_credit_o,
+    input  agent_mask_t                 rspi_valid_i,
+    input  rspi_flit_t  [NumAgents-1:0] rspi_flit_i,
+    output agent_mask_t                 rspi_credit_o,
     // caching agents: RSP_OUT
-    output agent_mask_t                         rspo_valid_o,
-    output rspo_flit_t  [NumAgents-1:0]         rspo_flit_o,
-    input  agent_mask_t                         rspo_credit_i,
+    output agent_mask_t                 rspo_valid_o,
+    output rspo_flit_t  [NumAgents-1:0] rspo_flit_o,
+    input  agent_mask_t                 rspo_credit_i,
     // caching agents: DAT_IN
-    input  agent_mask_t                         dati_valid_i,
-    input  dati_flit_t  [NumAgents-1:0]         dati_flit_i,
-    output agent_mask_t                         dati_credit_o,
+    input  agent_mask_t                 dati_valid_i,
+    input  dati_flit_t  [NumAgents-1:0] dati_flit_i,
+    output agent_mask_t                 dati_credit_o,
     // caching agents: DAT_OUT
-    output agent_mask_t                         dato_valid_o,
-    output dato_flit_t  [NumAgents-1:0]         dato_flit_o,
-    input  agent_mask_t                         dato_credit_i,
+    output agent_mask_t                 dato_valid_o,
+    output dato_flit_t  [NumAgents-1:0] dato_flit_o,
+    input  agent_mask_t                 dato_credit_i,
 
     // AXI4 manager to memory
-    output logic                                m_axi_awvalid_o,
-    input  logic                                m_axi_awready_i,
-    output logic        [AxiIdW-1:0]            m_axi_awid_o,
-    output addr_t                               m_axi_awaddr_o,
-    output logic        [7:0]                   m_axi_awlen_o,
-    output logic        [2:0]                   m_axi_awsize_o,
-    output logic        [1:0]                   m_axi_awburst_o,
-    output logic                                m_axi_wvalid_o,
-    input  logic                                m_axi_wready_i,
-    output logic        [AxiDataW-1:0]          m_axi_wdata_o,
-    output logic        [AxiStrbW-1:0]          m_axi_wstrb_o,
-    output logic                                m_axi_wlast_o,
-    input  logic                                m_axi_bvalid_i,
-    output logic                                m_axi_bready_o,
-    input  logic        [AxiIdW-1:0]            m_axi_bid_i,
-    input  logic        [1:0]                   m_axi_bresp_i,
-    output logic                                m_axi_arvalid_o,
-    input  logic                                m_axi_arready_i,
-    output logic        [AxiIdW-1:0]            m_axi_arid_o,
-    output addr_t                               m_axi_araddr_o,
-    output logic        [7:0]                   m_axi_arlen_o,
-    output logic        [2:0]                   m_axi_arsize_o,
-    output logic        [1:0]                   m_axi_arburst_o,
-    input  logic                                m_axi_rvalid_i,
-    output logic                                m_axi_rready_o,
-    input  logic        [AxiIdW-1:0]            m_axi_rid_i,
-    input  logic        [AxiDataW-1:0]          m_axi_rdata_i,
-    input  logic        [1:0]                   m_axi_rresp_i,
-    input  logic                                m_axi_rlast_i,
+    output logic                 m_axi_awvalid_o,
+    input  logic                 m_axi_awready_i,
+    output logic  [  AxiIdW-1:0] m_axi_awid_o,
+    output addr_t                m_axi_awaddr_o,
+    output logic  [         7:0] m_axi_awlen_o,
+    output logic  [         2:0] m_axi_awsize_o,
+    output logic  [         1:0] m_axi_awburst_o,
+    output logic                 m_axi_wvalid_o,
+    input  logic                 m_axi_wready_i,
+    output logic  [AxiDataW-1:0] m_axi_wdata_o,
+    output logic  [AxiStrbW-1:0] m_axi_wstrb_o,
+    output logic                 m_axi_wlast_o,
+    input  logic                 m_axi_bvalid_i,
+    output logic                 m_axi_bready_o,
+    input  logic  [  AxiIdW-1:0] m_axi_bid_i,
+    input  logic  [         1:0] m_axi_bresp_i,
+    output logic                 m_axi_arvalid_o,
+    input  logic                 m_axi_arready_i,
+    output logic  [  AxiIdW-1:0] m_axi_arid_o,
+    output addr_t                m_axi_araddr_o,
+    output logic  [         7:0] m_axi_arlen_o,
+    output logic  [         2:0] m_axi_arsize_o,
+    output logic  [         1:0] m_axi_arburst_o,
+    input  logic                 m_axi_rvalid_i,
+    output logic                 m_axi_rready_o,
+    input  logic  [  AxiIdW-1:0] m_axi_rid_i,
+    input  logic  [AxiDataW-1:0] m_axi_rdata_i,
+    input  logic  [         1:0] m_axi_rresp_i,
+    input  logic                 m_axi_rlast_i,
 
     // AXI4 I/O-coherent subordinate
-    input  logic                                s_axi_awvalid_i,
-    output logic                                s_axi_awready_o,
-    input  logic        [IoIdW-1:0]             s_axi_awid_i,
-    input  addr_t                               s_axi_awaddr_i,
-    input  logic        [7:0]                   s_axi_awlen_i,
-    input  logic        [2:0]                   s_axi_awsize_i,
-    input  logic        [1:0]                   s_axi_awburst_i,
-    input  logic        [3:0]                   s_axi_awqos_i,
-    input  logic                                s_axi_wvalid_i,
-    output logic                                s_axi_wready_o,
-    input  logic        [IoDataW-1:0]           s_axi_wdata_i,
-    input  logic        [IoStrbW-1:0]           s_axi_wstrb_i,
-    input  logic                                s_axi_wlast_i,
-    output logic                                s_axi_bvalid_o,
-    input  logic                                s_axi_bready_i,
-    output logic        [IoIdW-1:0]             s_axi_bid_o,
-    output logic        [1:0]                   s_axi_bresp_o,
-    input  logic                                s_axi_arvalid_i,
-    output logic                                s_axi_arready_o,
-    input  logic        [IoIdW-1:0]             s_axi_arid_i,
-    input  addr_t                               s_axi_araddr_i,
-    input  logic        [7:0]                   s_axi_arlen_i,
-    input  logic        [2:0]                   s_axi_arsize_i,
-    input  logic        [1:0]                   s_axi_arburst_i,
-    input  logic        [3:0]                   s_axi_arqos_i,
-    output logic                                s_axi_rvalid_o,
-    input  logic                                s_axi_rready_i,
-    output logic        [IoIdW-1:0]             s_axi_rid_o,
-    output logic        [IoDataW-1:0]           s_axi_rdata_o,
-    output logic        [1:0]                   s_axi_rresp_o,
-    output logic                                s_axi_rlast_o,
+    input  logic                s_axi_awvalid_i,
+    output logic                s_axi_awready_o,
+    input  logic  [  IoIdW-1:0] s_axi_awid_i,
+    input  addr_t               s_axi_awaddr_i,
+    input  logic  [        7:0] s_axi_awlen_i,
+    input  logic  [        2:0] s_axi_awsize_i,
+    input  logic  [        1:0] s_axi_awburst_i,
+    input  logic  [        3:0] s_axi_awqos_i,
+    input  logic                s_axi_wvalid_i,
+    output logic                s_axi_wready_o,
+    input  logic  [IoDataW-1:0] s_axi_wdata_i,
+    input  logic  [IoStrbW-1:0] s_axi_wstrb_i,
+    input  logic                s_axi_wlast_i,
+    output logic                s_axi_bvalid_o,
+    input  logic                s_axi_bready_i,
+    output logic  [  IoIdW-1:0] s_axi_bid_o,
+    output logic  [        1:0] s_axi_bresp_o,
+    input  logic                s_axi_arvalid_i,
+    output logic                s_axi_arready_o,
+    input  logic  [  IoIdW-1:0] s_axi_arid_i,
+    input  addr_t               s_axi_araddr_i,
+    input  logic  [        7:0] s_axi_arlen_i,
+    input  logic  [        2:0] s_axi_arsize_i,
+    input  logic  [        1:0] s_axi_arburst_i,
+    input  logic  [        3:0] s_axi_arqos_i,
+    output logic                s_axi_rvalid_o,
+    input  logic                s_axi_rready_i,
+    output logic  [  IoIdW-1:0] s_axi_rid_o,
+    output logic  [IoDataW-1:0] s_axi_rdata_o,
+    output logic  [        1:0] s_axi_rresp_o,
+    output logic                s_axi_rlast_o,
 
     // APB registers
-    input  logic                                apb_psel_i,
-    input  logic                                apb_penable_i,
-    input  logic                                apb_pwrite_i,
-    input  logic        [ApbAddrW-1:0]          apb_paddr_i,
-    input  logic        [ApbDataW-1:0]          apb_pwdata_i,
-    input  logic        [ApbDataW/8-1:0]        apb_pstrb_i,
-    output logic                                apb_pready_o,
-    output logic        [ApbDataW-1:0]          apb_prdata_o,
-    output logic                                apb_pslverr_o,
-    output logic                                irq_o
+    input  logic                  apb_psel_i,
+    input  logic                  apb_penable_i,
+    input  logic                  apb_pwrite_i,
+    input  logic [  ApbAddrW-1:0] apb_paddr_i,
+    input  logic [  ApbDataW-1:0] apb_pwdata_i,
+    input  logic [ApbDataW/8-1:0] apb_pstrb_i,
+    output logic                  apb_pready_o,
+    output logic [  ApbDataW-1:0] apb_prdata_o,
+    output logic                  apb_pslverr_o,
+    output logic                  irq_o
 );
 
   // configuration checks
   `NHN_STATIC_ASSERT(g_reserve_check, EvictReserve + NumClasses * ClassReserveDefault < NumTrackers,
                      "eviction reserve plus class reservations must be below the tracker count")
   `NHN_STATIC_ASSERT(g_arid_check, NumTrackers <= (1 << AxiIdW), "the tracker index must fit ARID")
-  `NHN_STATIC_ASSERT(g_awid_check, NumWriteTrack <= (1 << AxiIdW), "the write-tracking index must fit AWID")
+  `NHN_STATIC_ASSERT(g_awid_check, NumWriteTrack <= (1 << AxiIdW),
+                     "the write-tracking index must fit AWID")
   `NHN_STATIC_ASSERT(g_rows_check, SfRows <= 2048, "a bank row must fit one SF macro")
 
   // control until the register unit exists: every agent connected, default reservations
-  agent_mask_t                        connected;
+  agent_mask_t                          connected;
   logic        [NumClasses-1:0][TrkW:0] class_reserve;
-  logic        [NumClasses-1:0][7:0]  aging_threshold;
+  logic        [NumClasses-1:0][   7:0] aging_threshold;
 
   assign connected = '1;
   for (genvar class_idx = 0; class_idx < NumClasses; class_idx++) begin : g_class_cfg
-    assign class_reserve[class_idx] = (TrkW + 1)'(ClassReserveDefault);
+    assign class_reserve[class_idx]   = (TrkW + 1)'(ClassReserveDefault);
     assign aging_threshold[class_idx] = 8'd64;
   end
 
   // ingress to pipeline
-  logic                  new_valid;
-  req_t                  new_req;
-  logic [ReqSlotW-1:0]   new_slot;
-  logic                  new_needs_trk;
-  logic                  new_ready;
-  logic                  evict_done;
-  src_t                  evict_done_src;
-  logic [ReqSlotW-1:0]   evict_done_slot;
-  logic                  evict_bounce;
-  logic                  evict_comp_valid;
-  rspo_req_t             evict_comp;
-  agent_mask_t           evict_comp_sent;
+  logic                                  new_valid;
+  req_t                                  new_req;
+  logic        [   ReqSlotW-1:0]         new_slot;
+  logic                                  new_needs_trk;
+  logic                                  new_ready;
+  logic                                  evict_done;
+  src_t                                  evict_done_src;
+  logic        [   ReqSlotW-1:0]         evict_done_slot;
+  logic                                  evict_bounce;
+  logic                                  evict_comp_valid;
+  rspo_req_t                             evict_comp;
+  agent_mask_t                           evict_comp_sent;
 
   // tracker view and events
-  logic                           init_done;
-  trk_mask_t                      trk_busy;
-  line_t     [NumTrackers-1:0]    trk_line;
-  trk_mask_t                      trk_way_valid;
-  way_t      [NumTrackers-1:0]    trk_way;
-  trk_mask_t                      trk_has_succ;
-  trk_mask_t                      trk_free;
-  trk_route_t [NumTrackers-1:0]   trk_route;
-  logic [TrkW:0]                  trk_free_count;
-  logic [NumClasses-1:0][TrkW:0]  trk_class_count;
-  logic [TrkW:0]                  trk_evict_count;
+  logic                                  init_done;
+  trk_mask_t                             trk_busy;
+  line_t       [NumTrackers-1:0]         trk_line;
+  trk_mask_t                             trk_way_valid;
+  way_t        [NumTrackers-1:0]         trk_way;
+  trk_mask_t                             trk_has_succ;
+  trk_mask_t                             trk_free;
+  trk_route_t  [NumTrackers-1:0]         trk_route;
+  logic        [         TrkW:0]         trk_free_count;
+  logic        [ NumClasses-1:0][TrkW:0] trk_class_count;
+  logic        [         TrkW:0]         trk_evict_count;
 
-  logic       reent_valid;
-  trk_t       reent_trk;
-  pipe_kind_e reent_kind;
-  req_t       reent_req;
-  logic       reent_ready;
-  logic       alloc_valid;
-  trk_t       alloc_trk;
-  req_t       alloc_req;
-  logic       act_valid;
-  pipe_act_t  act;
-  logic       pipe_pass;
+  logic                                  reent_valid;
+  trk_t                                  reent_trk;
+  pipe_kind_e                            reent_kind;
+  req_t                                  reent_req;
+  logic                                  reent_ready;
+  logic                                  alloc_valid;
+  trk_t                                  alloc_trk;
+  req_t                                  alloc_req;
+  logic                                  act_valid;
+  pipe_act_t                             act;
+  logic                                  pipe_pass;
 
   // memory reads and writes
-  logic    p4_ar_valid;
-  trk_t    p4_ar_trk;
-  logic    trk_ar_valid;
-  trk_t    trk_ar_trk;
-  logic    trk_ar_ready;
-  logic    wr_valid;
-  wr_req_t wr_req;
-  logic    wr_ready;
-  logic    wbuf_rd;
-  dbuf_t   wbuf_rd_idx;
-  logic    wbuf_rd_beat;
-  beat_t   wbuf_rd_data;
-  logic    wbuf_release;
-  dbuf_t   wbuf_release_idx;
-  logic [WtW:0] wt_count;
+  logic                                  p4_ar_valid;
+  trk_t                                  p4_ar_trk;
+  logic                                  trk_ar_valid;
+  trk_t                                  trk_ar_trk;
+  logic                                  trk_ar_ready;
+  logic                                  wr_valid;
+  wr_req_t                               wr_req;
+  logic                                  wr_ready;
+  logic                                  wbuf_rd;
+  dbuf_t                                 wbuf_rd_idx;
+  logic                                  wbuf_rd_beat;
+  beat_t                                 wbuf_rd_data;
+  logic                                  wbuf_release;
+  dbuf_t                                 wbuf_release_idx;
+  logic        [          WtW:0]         wt_count;
 
   // snoops
-  logic                           p4_snp_valid;
-  snp_req_t                       p4_snp;
-  logic                           trk_snp_valid;
-  snp_req_t                       trk_snp;
-  logic                           trk_snp_ready;
-  trk_mask_t                      snp_done;
-  snp_sum_t  [NumTrackers-1:0]    snp_sum;
-  agent_mask_t                    snp_owed;
-  logic      [RspLanes-1:0]       snp_rsp_valid;
-  logic      [RspLanes-1:0]       ack_valid;
-  rsp_lane_t [RspLanes-1:0]       rsp_lane;
+  logic                                  p4_snp_valid;
+  snp_req_t                              p4_snp;
+  logic                                  trk_snp_valid;
+  snp_req_t                              trk_snp;
+  logic                                  trk_snp_ready;
+  trk_mask_t                             snp_done;
+  snp_sum_t    [NumTrackers-1:0]         snp_sum;
+  agent_mask_t                           snp_owed;
+  logic        [   RspLanes-1:0]         snp_rsp_valid;
+  logic        [   RspLanes-1:0]         ack_valid;
+  rsp_lane_t   [   RspLanes-1:0]         rsp_lane;
 
   // responses
-  logic      trk_rsp_valid;
-  rspo_req_t trk_rsp;
-  logic      trk_rsp_ready;
+  logic                                  trk_rsp_valid;
+  rspo_req_t                             trk_rsp;
+  logic                                  trk_rsp_ready;
 
   // data
-  trk_mask_t dat_done;
-  trk_mask_t dat_write;
-  trk_mask_t rd_done;
-  trk_mask_t rd_err;
-  logic      dbuf_avail;
-  dbuf_t     dbuf_next;
-  logic      p4_dbuf_alloc;
-  logic      trk_dbuf_req;
-  logic      trk_dbuf_gnt;
-  dbuf_t     trk_dbuf_idx;
-  logic      trk_dbuf_release;
-  dbuf_t     trk_dbuf_release_idx;
-  logic [DbufW:0] dbuf_count;
+  trk_mask_t                             dat_done;
+  trk_mask_t                             dat_write;
+  trk_mask_t                             rd_done;
+  trk_mask_t                             rd_err;
+  logic                                  dbuf_avail;
+  dbuf_t                                 dbuf_next;
+  logic                                  p4_dbuf_alloc;
+  logic                                  trk_dbuf_req;
+  logic                                  trk_dbuf_gnt;
+  dbuf_t                                 trk_dbuf_idx;
+  logic                                  trk_dbuf_release;
+  dbuf_t                                 trk_dbuf_release_idx;
+  logic        [        DbufW:0]         dbuf_count;
 
   // errors
-  logic ingress_err_valid;
-  err_t ingress_err;
-  logic trk_err_valid;
-  err_t trk_err;
-  logic snp_err_valid;
-  err_t snp_err;
-  logic rsp_in_err_valid;
-  err_t rsp_in_err;
-  logic data_err_valid;
-  err_t data_err;
-  logic mem_err_valid;
-  err_t mem_err;
+  logic                                  ingress_err_valid;
+  err_t                                  ingress_err;
+  logic                                  trk_err_valid;
+  err_t                                  trk_err;
+  logic                                  snp_err_valid;
+  err_t                                  snp_err;
+  logic                                  rsp_in_err_valid;
+  err_t                                  rsp_in_err;
+  logic                                  data_err_valid;
+  err_t                                  data_err;
+  logic                                  mem_err_valid;
+  err_t                                  mem_err;
 
   nhn_ingress u_ingress (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .init_done_i      (init_done),
-      .connected_i      (connected),
-      .req_valid_i      (req_valid_i),
-      .req_flit_i       (req_flit_i),
-      .req_credit_o     (req_credit_o),
-      .io_req_valid_i   (1'b0),
-      .io_req_i         ('0),
-      .io_req_credit_o  (),
-      .new_valid_o      (new_valid),
-      .new_req_o        (new_req),
-      .new_slot_o       (new_slot),
-      .new_needs_trk_o  (new_needs_trk),
-      .new_ready_i      (new_ready),
-      .evict_done_i     (evict_done),
-      .evict_done_src_i (evict_done_src),
-      .evict_done_slot_i(evict_done_slot),
-      .evict_bounce_i   (evict_bounce),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_i       (init_done),
+      .connected_i       (connected),
+      .req_valid_i       (req_valid_i),
+      .req_flit_i        (req_flit_i),
+      .req_credit_o      (req_credit_o),
+      .io_req_valid_i    (1'b0),
+      .io_req_i          ('0),
+      .io_req_credit_o   (),
+      .new_valid_o       (new_valid),
+      .new_req_o         (new_req),
+      .new_slot_o        (new_slot),
+      .new_needs_trk_o   (new_needs_trk),
+      .new_ready_i       (new_ready),
+      .evict_done_i      (evict_done),
+      .evict_done_src_i  (evict_done_src),
+      .evict_done_slot_i (evict_done_slot),
+      .evict_bounce_i    (evict_bounce),
       .evict_comp_valid_i(evict_comp_valid),
       .evict_comp_agent_i(evict_comp.agent),
-      .evict_comp_sent_i(evict_comp_sent),
-      .trk_free_count_i (trk_free_count),
-      .trk_class_count_i(trk_class_count),
-      .trk_evict_count_i(trk_evict_count),
-      .class_reserve_i  (class_reserve),
-      .aging_threshold_i(aging_threshold),
-      .err_valid_o      (ingress_err_valid),
-      .err_o            (ingress_err)
+      .evict_comp_sent_i (evict_comp_sent),
+      .trk_free_count_i  (trk_free_count),
+      .trk_class_count_i (trk_class_count),
+      .trk_evict_count_i (trk_evict_count),
+      .class_reserve_i   (class_reserve),
+      .aging_threshold_i (aging_threshold),
+      .err_valid_o       (ingress_err_valid),
+      .err_o             (ingress_err)
   );
 
   nhn_req_pipe u_req_pipe (
@@ -512,9 +513,9 @@ module nhn_top
   assign s_axi_rlast_o   = 1'b0;
 
   // register unit not yet built: every access completes at once with an error
-  assign apb_pready_o  = 1'b1;
-  assign apb_prdata_o  = '0;
-  assign apb_pslverr_o = apb_psel_i;
-  assign irq_o         = 1'b0;
+  assign apb_pready_o    = 1'b1;
+  assign apb_prdata_o    = '0;
+  assign apb_pslverr_o   = apb_psel_i;
+  assign irq_o           = 1'b0;
 
 endmodule
