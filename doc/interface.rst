@@ -795,8 +795,8 @@ Memory port
    * - Ordering
      - AR or AW to a line with a write awaiting B waits for that B
    * - R error
-     - CompData carries ``err``. In an atomic the write is not made, the CompData
-       carries ``err``, and ``ERR_MEM_READ`` is logged
+     - CompData carries ``err`` and ``ERR_MEM_READ`` is logged with the line
+       address. In an atomic or a merge the write is also not made
    * - B error
      - ``ERR_MEM_WRITE`` is logged, nothing else changes
 
@@ -968,8 +968,8 @@ Errors
      - B response not OKAY
      - logged only
    * - 10 ``ERR_MEM_READ``
-     - R error in an atomic or merge
-     - write suppressed, error returned to the requester
+     - R response not OKAY
+     - error returned to the requester in CompData, and in an atomic or merge the write is suppressed
 
 Every error increments ``ERR_COUNT``, is logged if the log is free, and sets
 ``IRQ_STATUS[0]``.

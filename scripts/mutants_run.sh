@@ -23,7 +23,10 @@ if [[ ! -f $TABLE ]]; then
   exit 1
 fi
 root=$(pwd)
-work=$root/$BUILD_DIR/mutants
+case $BUILD_DIR in
+  /*) work=$BUILD_DIR/mutants ;;
+  *) work=$root/$BUILD_DIR/mutants ;;
+esac
 rm -rf "$work/baseline"
 mkdir -p "$work"
 

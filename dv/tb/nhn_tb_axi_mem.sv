@@ -143,6 +143,10 @@ module nhn_tb_axi_mem
         rd.data = mem_read(rd.line);
         rd.due  = cycle + 64'(mem_fixed ? mem_fixed_latency : pick(mem_lat_min, mem_lat_max));
         rd.err  = !mem_fixed && chance(mem_rerr_pct);
+        if (mem_rerr_line.exists(rd.line)) begin
+          rd.err = 1;
+          mem_rerr_line.delete(rd.line);
+        end
         if (rd.err) mem_rerr_count++;
         mem_ar_count++;
         if (verbose) $display("%0d memory AR line %h id %0d", cycle, rd.line, rd.id);
@@ -214,6 +218,11 @@ module nhn_tb_axi_mem
         wr.due = cycle +
             64'(mem_fixed ? mem_fixed_latency : pick(mem_lat_min / 2 + 1, mem_lat_max / 2 + 1));
         wr.err = !mem_fixed && chance(mem_berr_pct);
+        if (mem_berr_line.exists(wr.line)) begin
+          wr.err = 1;
+          mem_berr_line.delete(wr.line);
+        end
+        if (wr.err) mem_berr_count++;
         void'(aw_q.pop_front());
         void'(w_q.pop_front());
         void'(w_q.pop_front());

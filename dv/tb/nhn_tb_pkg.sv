@@ -57,6 +57,9 @@ package nhn_tb_pkg;
   int unsigned mem_berr_pct = 0;
   bit mem_hold_aw;
   int unsigned mem_rerr_count;
+  int unsigned mem_berr_count;
+  bit mem_rerr_line[line_t];
+  bit mem_berr_line[line_t];
   int unsigned mem_ar_count;
   int unsigned mem_aw_count;
   int unsigned mem_writes_pending;
@@ -69,6 +72,23 @@ package nhn_tb_pkg;
   // reset knobs: valid flits and credits driven into a held reset, readies checked low
   bit reset_noise;
   bit reset_strict;
+
+  // error reports seen inside the home
+  typedef struct {
+    err_kind_e kind;
+    src_t src;
+    addr_t addr;
+    int unit_index;
+    longint unsigned cycle;
+  } err_rec_t;
+
+  err_rec_t err_log[$];
+  string err_units[6] = '{"ingress", "trk", "snp", "rsp_in", "data", "mem"};
+
+  function automatic string err_text(err_rec_t rec);
+    return $sformatf("%s (%0d) from source %0d, address %h, unit %s, cycle %0d", rec.kind.name(),
+                     rec.kind, rec.src, rec.addr, err_units[rec.unit_index], rec.cycle);
+  endfunction
 
   // stall cycles seen per channel
   int unsigned stall_count[string];
@@ -137,6 +157,7 @@ package nhn_tb_pkg;
     bit granted;
     bit got_data;
     bit err;
+    bit bad;
     bit data_dirty;
     cstate_e grant;
     cstate_e state_before;
@@ -213,6 +234,14 @@ package nhn_tb_pkg;
     int dati_credits;
     int unsigned req_credit_total;
 
+    // raw flits for error injection, sent ahead of the model's own traffic
+    req_flit_t raw_req[$];
+    bit raw_req_no_credit[$];
+    rspi_flit_t raw_rspi[$];
+    bit raw_rspi_no_credit[$];
+    dati_flit_t raw_dati[$];
+    bit raw_dati_no_credit[$];
+
     // knobs
     int unsigned snp_busy_pct;
     int unsigned rspo_busy_pct;
@@ -245,6 +274,9 @@ package nhn_tb_pkg;
     bit snp_credit;
     bit rspo_credit;
     bit dato_credit;
+    bit req_forced;
+    bit rspi_forced;
+    bit dati_forced;
 
     function new(int id, nhn_tb_ref model);
       this.id = id;
@@ -284,6 +316,12 @@ package nhn_tb_pkg;
       hold_snp_resp = 0;
       hold_ack = 0;
       ack_release.delete();
+      raw_req.delete();
+      raw_req_no_credit.delete();
+      raw_rspi.delete();
+      raw_rspi_no_credit.delete();
+      raw_dati.delete();
+      raw_dati_no_credit.delete();
       clear_outputs();
     endfunction
 
@@ -297,6 +335,9 @@ package nhn_tb_pkg;
       snp_credit = 0;
       rspo_credit = 0;
       dato_credit = 0;
+      req_forced = 0;
+      rspi_forced = 0;
+      dati_forced = 0;
     endfunction
 
     function string name();
@@ -317,7 +358,8 @@ package nhn_tb_pkg;
 
     function bit idle();
       return busy.size() == 0 && commit_q.size() == 0 && rspi_out.size() == 0 &&
-          dati_out.size() == 0 && snp_q.size() == 0 && rspo_q.size() == 0 && dato_q.size() == 0;
+          dati_out.size() == 0 && snp_q.size() == 0 && rspo_q.size() == 0 && dato_q.size() == 0 &&
+          raw_req.size() == 0 && raw_rspi.size() == 0 && raw_dati.size() == 0;
     endfunction
 
     function bit snoop_pending(line_t line, bit invalidating_only);
@@ -396,6 +438,37 @@ package nhn_tb_pkg;
       txn.hold = hold;
       commit_q.push_back(txn);
       return txn;
+    endfunction
+
+    // a request that breaks the protocol, sent as given and answered only by an error Comp
+    function nhn_tb_txn inject_request(logic [4:0] opcode, addr_t addr, bit no_credit);
+      nhn_tb_txn txn = new();
+      req_flit_t flit = '0;
+      while (by_id.exists(next_id)) next_id++;
+      txn.agent = id;
+      txn.op = req_op_e'(opcode);
+      txn.line = addr_line(addr);
+      txn.id = next_id;
+      txn.bad = 1;
+      txn.sent = 1;
+      next_id++;
+      if (!no_credit) by_id[txn.id] = txn;
+      flit.opcode = req_op_e'(opcode);
+      flit.addr = addr;
+      flit.txn_id = txn.id;
+      raw_req.push_back(flit);
+      raw_req_no_credit.push_back(no_credit);
+      return txn;
+    endfunction
+
+    function void inject_rspi(rspi_flit_t flit, bit no_credit);
+      raw_rspi.push_back(flit);
+      raw_rspi_no_credit.push_back(no_credit);
+    endfunction
+
+    function void inject_dati(dati_flit_t flit, bit no_credit);
+      raw_dati.push_back(flit);
+      raw_dati_no_credit.push_back(no_credit);
     endfunction
 
     // commit: the rules are checked and the local state changes
@@ -599,6 +672,18 @@ package nhn_tb_pkg;
         return;
       end
       txn = by_id[flit.txn_id];
+      if (txn.bad) begin
+        if (flit.opcode != RSPO_COMP || !flit.err) begin
+          fail($sformatf("%s: bad request txn %0d answered with opcode %0d err %0d", name(),
+                         flit.txn_id, flit.opcode, flit.err));
+        end
+        txn.err  = flit.err;
+        txn.trk  = flit.trk;
+        txn.done = 1;
+        txn.done_cycle = now;
+        by_id.delete(txn.id);
+        return;
+      end
       if (!txn.sent) begin
         fail($sformatf("%s: response for txn %0d before its request was sent", name(), flit.txn_id
              ));
@@ -706,7 +791,7 @@ package nhn_tb_pkg;
         return;
       end
       txn = by_id[flit.txn_id];
-      if (!(txn.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})) begin
+      if (txn.bad || !(txn.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})) begin
         fail($sformatf("%s: CompData for opcode %0d", name(), txn.op));
         return;
       end
@@ -930,8 +1015,16 @@ package nhn_tb_pkg;
         end
       end
 
-      // outbound flits
-      if (req_credits > 0 && chance(send_busy_pct)) begin
+      // outbound flits; an injected flit marked no_credit goes only while no credit is held
+      if (raw_req.size() > 0 && (raw_req_no_credit[0] ? req_credits == 0 : req_credits > 0)) begin
+        req_valid = 1;
+        req_flit = raw_req.pop_front();
+        if (raw_req_no_credit.pop_front()) req_forced = 1;
+        else req_credits--;
+        if (verbose)
+          $display("%0d %s injected REQ op %0d addr %h txn %0d without credit %0d", now + 1, name(),
+                   req_flit.opcode, req_flit.addr, req_flit.txn_id, req_forced);
+      end else if (req_credits > 0 && chance(send_busy_pct)) begin
         if (wire_q.size() > 0) stall("REQ");
       end else if (req_credits > 0) begin
         foreach (wire_q[k]) begin
@@ -962,7 +1055,13 @@ package nhn_tb_pkg;
           end
         end
       end
-      if (rspi_credits > 0 && chance(send_busy_pct)) begin
+      if (raw_rspi.size() > 0 && (raw_rspi_no_credit[0] ? rspi_credits == 0 : rspi_credits > 0)) begin
+        rspi_valid = 1;
+        rspi_flit = raw_rspi.pop_front();
+        rspi_log.push_back('{flit: rspi_flit, cycle: now + 1});
+        if (raw_rspi_no_credit.pop_front()) rspi_forced = 1;
+        else rspi_credits--;
+      end else if (rspi_credits > 0 && chance(send_busy_pct)) begin
         if (rspi_out.size() > 0) stall("RSP_IN");
       end else if (rspi_credits > 0) begin
         foreach (rspi_out[k]) begin
@@ -991,7 +1090,12 @@ package nhn_tb_pkg;
           end
         end
       end
-      if (dati_credits > 0 && dati_out.size() > 0 && chance(send_busy_pct)) stall("DAT_IN");
+      if (raw_dati.size() > 0 && (raw_dati_no_credit[0] ? dati_credits == 0 : dati_credits > 0)) begin
+        dati_valid = 1;
+        dati_flit = raw_dati.pop_front();
+        if (raw_dati_no_credit.pop_front()) dati_forced = 1;
+        else dati_credits--;
+      end else if (dati_credits > 0 && dati_out.size() > 0 && chance(send_busy_pct)) stall("DAT_IN");
       else if (dati_credits > 0 && dati_out.size() > 0) begin
         dati_valid = 1;
         dati_flit  = dati_out.pop_front();

@@ -27,6 +27,7 @@ package nhn_tb_test_pkg;
     task execute();
       reset_home(10);
       run_test(test_name);
+      expect_claimed();
       finish_report();
     endtask
 
@@ -182,6 +183,69 @@ package nhn_tb_test_pkg;
 
     int snoop_mark[NumAgents];
     longint unsigned mark_cycle;
+
+    // error reports are peeked inside the home, and one the test does not expect fails it
+    int unsigned err_mark;
+    int unsigned err_claimed;
+
+    typedef enum {
+      ADDR_ANY,
+      ADDR_EXACT,
+      ADDR_LINE_OR_BYTE
+    } addr_rule_e;
+
+    function void mark_errors();
+      err_mark = err_log.size();
+    endfunction
+
+    task wait_reports(int unsigned limit);
+      int unsigned waited = 0;
+      while (err_log.size() == err_mark && waited < limit) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      wait_cycles(30);
+    endtask
+
+    // between one and most reports since the mark, of the kind (or alt_kind) from the source
+    function void expect_report(string what, err_kind_e kind, int src, addr_rule_e rule = ADDR_ANY,
+                                addr_t addr = '0, err_kind_e alt_kind = ERR_NONE,
+                                int unsigned most = 1);
+      int unsigned count = err_log.size() - err_mark;
+      if (count == 0 || count > most)
+        fail($sformatf("%s: %0d error reports, expected %s", what, count,
+                       most > 1 ? $sformatf("1 to %0d", most) : "1"));
+      for (int k = err_mark; k < err_log.size(); k++) begin
+        err_rec_t rec = err_log[k];
+        bit addr_ok;
+        case (rule)
+          ADDR_EXACT: addr_ok = rec.addr == addr;
+          ADDR_LINE_OR_BYTE: addr_ok = rec.addr == addr || rec.addr == {addr_line(addr), LineOffW'(0)};
+          default: addr_ok = 1;
+        endcase
+        if ((rec.kind != kind && (alt_kind == ERR_NONE || rec.kind != alt_kind)) ||
+            (src >= 0 && int'(rec.src) != src) || !addr_ok) begin
+          fail($sformatf("%s: seen %s, expected %s from source %0d%s", what, err_text(rec),
+                         kind.name(), src, rule == ADDR_ANY ? "" : $sformatf(" at %h", addr)));
+        end
+      end
+      err_claimed += count;
+      mark_errors();
+    endfunction
+
+    function void expect_no_report(string what);
+      for (int k = err_mark; k < err_log.size(); k++)
+        fail($sformatf("%s: unexpected error report %s", what, err_text(err_log[k])));
+      err_claimed += err_log.size() - err_mark;
+      mark_errors();
+    endfunction
+
+    function void expect_claimed();
+      if (err_log.size() > err_claimed) begin
+        fail($sformatf("%0d error reports that the test did not expect, the first %s",
+                       err_log.size() - err_claimed, err_text(err_log[0])));
+      end
+    endfunction
 
     function int unsigned test_cycle_limit(string name);
       if (name.len() > 5 && name.substr(0, 4) == "tput_") return 120000;
@@ -1819,7 +1883,397 @@ package nhn_tb_test_pkg;
         if (mem_rerr_count == 0) fail("no read error was injected");
         if (seen != mem_rerr_count)
           fail($sformatf("%0d read errors injected, %0d delivered with err", mem_rerr_count, seen));
+
+        // write error reports are peeked inside the home
+        seen = 0;
+        foreach (err_log[k]) if (err_log[k].kind == ERR_MEM_WRITE) seen++;
+        $display("RESULT write_errors injected %0d reported %0d", mem_berr_count, seen);
+        if (seen != mem_berr_count)
+          fail($sformatf("%0d write errors injected, %0d reported", mem_berr_count, seen));
+        err_claimed += seen;
+
+        // read error reports are judged by err_mem_read, so they are only counted here
+        seen = 0;
+        foreach (err_log[k]) if (err_log[k].kind == ERR_MEM_READ) seen++;
+        $display("RESULT read_error_reports %0d", seen);
+        err_claimed += seen;
       end
+    endtask
+
+    // protocol error tests
+    function trk_t idle_tracker();
+      return trk_t'(NumTrackers - 1);
+    endfunction
+
+    function rspi_flit_t rspi(logic [1:0] opcode, trk_t trk);
+      rspi_flit_t flit = '0;
+      flit.opcode = rspi_op_e'(opcode);
+      flit.trk = trk;
+      flit.kept = CS_I;
+      return flit;
+    endfunction
+
+    function dati_flit_t cancel_flit(trk_t trk);
+      dati_flit_t flit = '0;
+      flit.opcode = DATI_COPY_CANCEL;
+      flit.trk = trk;
+      flit.last = 1;
+      return flit;
+    endfunction
+
+    task wait_raw_sent(int a);
+      int unsigned waited = 0;
+      while (env.agents[a].raw_req.size() + env.agents[a].raw_rspi.size() +
+             env.agents[a].raw_dati.size() > 0) begin
+        if (waited++ > 3000) begin
+          fail($sformatf("agent %0d: injected flit never sent", a));
+          finish_report();
+        end
+        @(posedge vif.clk);
+      end
+    endtask
+
+    // a bad request must get exactly one error Comp
+    task wait_error_comp(nhn_tb_txn txn, string what);
+      int unsigned waited = 0;
+      while (!txn.done && waited < 1000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (!txn.done) fail($sformatf("%s: no error completion after 1000 cycles", what));
+      else if (!txn.err) fail($sformatf("%s: completion without err", what));
+    endtask
+
+    // the SF walk after reset returns no credit, so a flit sent then is sent without one
+    task inject_in_walk(int a, string channel);
+      wait_cycles(100);
+      case (channel)
+        "REQ": void'(env.agents[a].inject_request(REQ_READ_SHARED, {line_at(40, 7), LineOffW'(0)}, 1));
+        "RSP_IN": env.agents[a].inject_rspi(rspi(RSPI_COMP_ACK, '0), 1);
+        default: env.agents[a].inject_dati(cancel_flit('0), 1);
+      endcase
+      wait_raw_sent(a);
+      if (env.agents[a].req_credit_total != 0) fail("flit without credit sent after the walk ended");
+    endtask
+
+    // after the walk every agent holds exactly the home's slot count on each channel
+    task expect_full_credits(string what);
+      wait_cycles(40);
+      foreach (env.agents[a]) begin
+        nhn_tb_agent agent = env.agents[a];
+        if (agent.req_credits != ReqCredits || agent.rspi_credits != RspInCredits ||
+            agent.dati_credits != DatInCredits) begin
+          fail($sformatf("%s: agent %0d holds REQ %0d RSP_IN %0d DAT_IN %0d credits", what, a,
+                         agent.req_credits, agent.rspi_credits, agent.dati_credits));
+        end
+      end
+    endtask
+
+    // a dirty line in agent 0, so that any state change shows
+    task dirty_line(line_t line);
+      nhn_tb_txn txn;
+      run(0, REQ_READ_UNIQUE, line, txn);
+      if (!env.agents[0].store(line)) fail("setup: store into the line refused");
+    endtask
+
+    // peeks at the error reports inside the home
+    task test_err_req_opcode();
+      nhn_tb_txn txn;
+      line_t line = line_at(30, 2);
+      addr_t addr = {line, LineOffW'(0)};
+      logic [4:0] opcodes[3] = '{5'd12, 5'd31, 5'(REQ_IO_READ)};
+      wait_init();
+      dirty_line(line);
+      mark_snoops(line);
+      mark_errors();
+
+      foreach (opcodes[k]) begin
+        string what = $sformatf("REQ opcode %0d", opcodes[k]);
+        txn = env.agents[1].inject_request(opcodes[k], addr, 0);
+        wait_error_comp(txn, what);
+        wait_reports(200);
+        expect_report(what, ERR_BAD_OPCODE, 1, ADDR_LINE_OR_BYTE, addr);
+      end
+      if (env.agents[1].req_credits != ReqCredits)
+        fail($sformatf("undefined request opcodes: agent 1 holds %0d REQ credits", env.agents[1].req_credits));
+      expect_snoops(line, '0, "undefined request opcodes");
+      expect_state(0, line, CS_M, "undefined request opcodes");
+
+      // the line still serves requests
+      run(1, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_S, 1, "ReadShared after undefined opcodes");
+      expect_state(0, line, CS_O, "ReadShared after undefined opcodes");
+      run(2, REQ_READ_UNIQUE, line, txn);
+      finish_traffic();
+      expect_no_report("traffic after undefined opcodes");
+    endtask
+
+    // peeks at the error reports inside the home
+    task test_err_req_misaligned();
+      nhn_tb_txn txn;
+      line_t line = line_at(31, 2);
+      logic [LineOffW-1:0] offsets[2] = '{LineOffW'(3), LineOffW'(44)};
+      req_op_e ops[2] = '{REQ_ATOMIC_ADD, REQ_ATOMIC_COMPARE};
+      wait_init();
+      dirty_line(line);
+      mark_snoops(line);
+      mark_errors();
+
+      foreach (offsets[k]) begin
+        addr_t addr = {line, offsets[k]};
+        string what = $sformatf("atomic at offset %0d", offsets[k]);
+        txn = env.agents[1].inject_request(ops[k], addr, 0);
+        wait_error_comp(txn, what);
+        wait_reports(200);
+        expect_report(what, ERR_MISALIGNED, 1, ADDR_EXACT, addr);
+      end
+      if (env.agents[1].req_credits != ReqCredits)
+        fail($sformatf("misaligned atomics: agent 1 holds %0d REQ credits", env.agents[1].req_credits));
+      expect_snoops(line, '0, "misaligned atomics");
+      expect_state(0, line, CS_M, "misaligned atomics");
+
+      run(1, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_S, 1, "ReadShared after misaligned atomics");
+      run(2, REQ_READ_UNIQUE, line, txn);
+      finish_traffic();
+      expect_no_report("traffic after misaligned atomics");
+    endtask
+
+    // peeks at the error reports inside the home
+    task test_err_req_no_credit();
+      nhn_tb_txn txn;
+      line_t line = line_at(40, 7);
+      inject_in_walk(1, "REQ");
+      wait_reports(200);
+      expect_report("REQ without credit", ERR_NO_CREDIT, 1);
+      wait_init();
+      expect_full_credits("REQ without credit");
+
+      // the dropped ReadShared took nothing, so the line still misses
+      mark_snoops(line);
+      run(1, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_E, 1, "ReadShared after a dropped one");
+      run(2, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_S, 1, "second reader");
+      finish_traffic();
+      expect_no_report("traffic after a REQ without credit");
+    endtask
+
+    // peeks at the error reports inside the home
+    task test_err_rsp_no_credit();
+      nhn_tb_txn txn;
+      line_t line = line_at(41, 7);
+      inject_in_walk(2, "RSP_IN");
+      wait_reports(200);
+      expect_report("RSP_IN without credit", ERR_NO_CREDIT, 2);
+      wait_init();
+      expect_full_credits("RSP_IN without credit");
+
+      run(2, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_E, 1, "ReadShared after a dropped CompAck");
+      run(3, REQ_READ_UNIQUE, line, txn);
+      expect_state(2, line, CS_I, "ReadUnique after a dropped CompAck");
+      finish_traffic();
+      expect_no_report("traffic after an RSP_IN flit without credit");
+    endtask
+
+    // peeks at the error reports inside the home
+    task test_err_rsp_opcode();
+      nhn_tb_txn txn;
+      nhn_tb_txn next;
+      line_t line = line_at(42, 3);
+      wait_init();
+      mark_errors();
+
+      // the reader holds its CompAck, so the line stays blocked behind the tracker
+      env.agents[1].hold_ack = 1;
+      run(1, REQ_READ_SHARED, line, txn);
+      for (int opcode = 2; opcode < 4; opcode++) begin
+        string what = $sformatf("RSP_IN opcode %0d", opcode);
+        env.agents[1].inject_rspi(rspi(2'(opcode), txn.trk), 0);
+        wait_raw_sent(1);
+        wait_reports(200);
+        expect_report(what, ERR_BAD_OPCODE, 1);
+      end
+      next = issue(2, REQ_READ_UNIQUE, line);
+      wait_cycles(300);
+      if (next.done) fail("an undefined RSP_IN opcode was taken as the CompAck");
+      env.agents[1].hold_ack = 0;
+      wait_done(next);
+      expect_state(1, line, CS_I, "ReadUnique after the CompAck");
+      finish_traffic();
+      expect_no_report("traffic after undefined RSP_IN opcodes");
+    endtask
+
+    // peeks at the error reports inside the home
+    task test_err_ack_idle();
+      nhn_tb_txn txn;
+      nhn_tb_txn next;
+      line_t line = line_at(43, 3);
+      wait_init();
+      wait_cycles(100);
+      mark_errors();
+
+      // an idle tracker and an unexpected CompAck both describe this flit, so either kind is taken
+      env.agents[1].inject_rspi(rspi(RSPI_COMP_ACK, idle_tracker()), 0);
+      wait_raw_sent(1);
+      wait_reports(200);
+      expect_report("CompAck to an idle tracker", ERR_IDLE_TRK, 1, ADDR_ANY, '0, ERR_BAD_ACK);
+
+      // a CompAck from an agent that is not the requester
+      env.agents[2].hold_ack = 1;
+      run(2, REQ_READ_SHARED, line, txn);
+      env.agents[3].inject_rspi(rspi(RSPI_COMP_ACK, txn.trk), 0);
+      wait_raw_sent(3);
+      wait_reports(200);
+      expect_report("CompAck from another agent", ERR_BAD_ACK, 3);
+      next = issue(0, REQ_READ_UNIQUE, line);
+      wait_cycles(300);
+      if (next.done) fail("a CompAck from another agent completed the transaction");
+      env.agents[2].hold_ack = 0;
+      wait_done(next);
+      expect_state(2, line, CS_I, "ReadUnique after the real CompAck");
+      finish_traffic();
+      expect_no_report("traffic after stray CompAcks");
+    endtask
+
+    // peeks at the error reports inside the home
+    task test_err_snp_not_snooped();
+      nhn_tb_txn txn;
+      line_t line = line_at(44, 3);
+      trk_t trk;
+      wait_init();
+      run(0, REQ_READ_UNIQUE, line, txn);
+      mark_errors();
+
+      // agent 0 sits on the snoop, so the tracker waits for its response
+      env.agents[0].hold_snp = 1;
+      txn = issue(1, REQ_READ_SHARED, line);
+      wait_snoop(0, line);
+      foreach (env.agents[0].snp_q[k]) if (env.agents[0].snp_q[k].line == line) trk = env.agents[0].snp_q[k].trk;
+      env.agents[2].inject_rspi(rspi(RSPI_SNP_RESP, trk), 0);
+      wait_raw_sent(2);
+      wait_reports(200);
+      expect_report("SnpResp from an agent not snooped", ERR_NOT_SNOOPED, 2);
+      wait_cycles(100);
+      if (txn.done) fail("ReadShared completed before the snooped agent answered");
+      env.agents[0].hold_snp = 0;
+      wait_done(txn);
+      expect_grant(txn, CS_S, 1, "ReadShared after a stray SnpResp");
+      expect_state(0, line, CS_S, "owner after a stray SnpResp");
+      wait_quiet(2000);
+      wait_cycles(100);
+      expect_no_report("ReadShared after a stray SnpResp");
+
+      env.agents[3].inject_rspi(rspi(RSPI_SNP_RESP, idle_tracker()), 0);
+      wait_raw_sent(3);
+      wait_reports(200);
+      expect_report("SnpResp to an idle tracker", ERR_IDLE_TRK, 3);
+      run(3, REQ_READ_UNIQUE, line, txn);
+      finish_traffic();
+      expect_no_report("traffic after stray SnpResps");
+    endtask
+
+    // peeks at the error reports inside the home
+    task test_err_dat_idle();
+      nhn_tb_txn txn;
+      line_t line = line_at(45, 3);
+      wait_init();
+      wait_cycles(100);
+      mark_errors();
+
+      env.agents[1].inject_dati(cancel_flit(idle_tracker()), 0);
+      wait_raw_sent(1);
+      wait_reports(200);
+      expect_report("CopyCancel to an idle tracker", ERR_IDLE_TRK, 1);
+
+      // a two-beat message may be reported once or once per flit
+      for (int beat = 0; beat < 2; beat++) begin
+        dati_flit_t flit = '0;
+        flit.opcode = DATI_SNP_DATA;
+        flit.trk = idle_tracker();
+        flit.dirty = 1;
+        flit.beat = beat[0];
+        flit.last = (beat == 1);
+        flit.data = {BeatW / 32{$urandom}};
+        env.agents[2].inject_dati(flit, 0);
+      end
+      wait_raw_sent(2);
+      wait_reports(200);
+      expect_report("SnpData to an idle tracker", ERR_IDLE_TRK, 2, ADDR_ANY, '0, ERR_NONE, 2);
+
+      // write-backs and forwards still carry the right data
+      dirty_line(line);
+      run(1, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_S, 1, "forward after stray data");
+      run(0, REQ_WRITE_BACK_FULL, line, txn);
+      run(2, REQ_READ_UNIQUE, line, txn);
+      finish_traffic();
+      expect_no_report("traffic after stray data");
+    endtask
+
+    // peeks at the error reports inside the home
+    task test_err_dat_no_credit();
+      nhn_tb_txn txn;
+      line_t line = line_at(46, 3);
+      inject_in_walk(1, "DAT_IN");
+      wait_reports(200);
+      expect_report("DAT_IN without credit", ERR_NO_CREDIT, 1);
+      wait_init();
+      expect_full_credits("DAT_IN without credit");
+
+      dirty_line(line);
+      run(1, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_S, 1, "forward after a dropped flit");
+      run(0, REQ_WRITE_BACK_FULL, line, txn);
+      finish_traffic();
+      expect_no_report("traffic after a DAT_IN flit without credit");
+    endtask
+
+    // peeks at the error reports inside the home
+    task test_err_mem_write();
+      nhn_tb_txn txn;
+      line_t line = line_at(47, 3);
+      wait_init();
+      dirty_line(line);
+      mark_errors();
+      mem_berr_line[line] = 1;
+      run(0, REQ_WRITE_BACK_FULL, line, txn);
+      wait_memory(100);
+      if (mem_berr_count != 1) fail("the B error was not injected");
+      wait_reports(500);
+      expect_report("B error", ERR_MEM_WRITE, -1, ADDR_EXACT, {line, LineOffW'(0)});
+
+      // the write-tracking entry is free again and the line is served from memory
+      run(1, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_E, 1, "ReadShared after a B error");
+      if (!env.agents[1].store(line)) fail("store after a B error refused");
+      run(1, REQ_WRITE_BACK_FULL, line, txn);
+      run(2, REQ_READ_SHARED, line, txn);
+      finish_traffic();
+      expect_no_report("traffic after a B error");
+    endtask
+
+    // peeks at the error reports inside the home
+    task test_err_mem_read();
+      nhn_tb_txn txn;
+      line_t line = line_at(48, 3);
+      wait_init();
+      mark_errors();
+      mem_rerr_line[line] = 1;
+      run(1, REQ_READ_SHARED, line, txn);
+      if (mem_rerr_count != 1) fail("the R error was not injected");
+      if (!txn.got_data || !txn.err) fail("CompData after an R error does not carry err");
+
+      wait_reports(100);
+      expect_report("R error in a ReadShared", ERR_MEM_READ, -1, ADDR_LINE_OR_BYTE,
+                    {line, LineOffW'(0)});
+
+      run(2, REQ_READ_SHARED, line, txn);
+      if (txn.err) fail("ReadShared after an R error carries err");
+      run(3, REQ_READ_UNIQUE, line, txn);
+      finish_traffic();
+      expect_no_report("traffic after an R error");
     endtask
 
     task run_test(string name);
@@ -1850,6 +2304,17 @@ package nhn_tb_test_pkg;
         "random_bp": test_random(1, 0, 0);
         "random_err": test_random(0, 1, 0);
         "random_reset": test_random(1, 0, 1);
+        "err_req_opcode": test_err_req_opcode();
+        "err_req_misaligned": test_err_req_misaligned();
+        "err_req_no_credit": test_err_req_no_credit();
+        "err_rsp_no_credit": test_err_rsp_no_credit();
+        "err_rsp_opcode": test_err_rsp_opcode();
+        "err_ack_idle": test_err_ack_idle();
+        "err_snp_not_snooped": test_err_snp_not_snooped();
+        "err_dat_idle": test_err_dat_idle();
+        "err_dat_no_credit": test_err_dat_no_credit();
+        "err_mem_write": test_err_mem_write();
+        "err_mem_read": test_err_mem_read();
         default: begin
           if (name.len() > 5 && name.substr(0, 4) == "tput_") test_tput(name);
           else fail($sformatf("unknown test %s", name));

@@ -83,6 +83,11 @@ module nhn_tb_top;
   logic                        irq;
   logic                        io_noise;
 
+  // flits an agent sends on purpose without a credit
+  agent_mask_t                 req_forced;
+  agent_mask_t                 rspi_forced;
+  agent_mask_t                 dati_forced;
+
   assign io_noise = reset_noise && !rst_n;
 
   nhn_top u_dut (
@@ -212,6 +217,23 @@ module nhn_tb_top;
       .rlast_o  (rlast)
   );
 
+  // error reports are peeked inside the home, because the register unit is not built yet
+  nhn_tb_err_monitor u_err_monitor (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .cycle_i (cycle),
+      .valid_i ({
+        u_dut.mem_err_valid,
+        u_dut.data_err_valid,
+        u_dut.rsp_in_err_valid,
+        u_dut.snp_err_valid,
+        u_dut.trk_err_valid,
+        u_dut.ingress_err_valid
+      }),
+      .report_i({u_dut.mem_err, u_dut.data_err, u_dut.rsp_in_err, u_dut.snp_err, u_dut.trk_err,
+                 u_dut.ingress_err})
+  );
+
   nhn_tb_env env;
   nhn_tb_tests tests;
   // home-side credit view of every channel
@@ -240,6 +262,9 @@ module nhn_tb_top;
       rspi_flit <= '0;
       dati_valid <= '0;
       dati_flit <= '0;
+      req_forced <= '0;
+      rspi_forced <= '0;
+      dati_forced <= '0;
       snp_credit <= '0;
       rspo_credit <= '0;
       dato_credit <= '0;
@@ -268,6 +293,9 @@ module nhn_tb_top;
         rspi_flit[a] <= env.agents[a].rspi_flit;
         dati_valid[a] <= env.agents[a].dati_valid;
         dati_flit[a] <= env.agents[a].dati_flit;
+        req_forced[a] <= env.agents[a].req_forced;
+        rspi_forced[a] <= env.agents[a].rspi_forced;
+        dati_forced[a] <= env.agents[a].dati_forced;
         snp_credit[a] <= env.agents[a].snp_credit;
         rspo_credit[a] <= env.agents[a].rspo_credit;
         dato_credit[a] <= env.agents[a].dato_credit;
@@ -327,9 +355,9 @@ module nhn_tb_top;
     home_snp_credits[a] += int'(snp_credit[a]) - int'(snp_valid[a]);
     home_rspo_credits[a] += int'(rspo_credit[a]) - int'(rspo_valid[a]);
     home_dato_credits[a] += int'(dato_credit[a]) - int'(dato_valid[a]);
-    agent_req_credits[a] += int'(req_credit[a]) - int'(req_valid[a]);
-    agent_rspi_credits[a] += int'(rspi_credit[a]) - int'(rspi_valid[a]);
-    agent_dati_credits[a] += int'(dati_credit[a]) - int'(dati_valid[a]);
+    agent_req_credits[a] += int'(req_credit[a]) - int'(req_valid[a]) + int'(req_forced[a]);
+    agent_rspi_credits[a] += int'(rspi_credit[a]) - int'(rspi_valid[a]) + int'(rspi_forced[a]);
+    agent_dati_credits[a] += int'(dati_credit[a]) - int'(dati_valid[a]) + int'(dati_forced[a]);
     if (home_snp_credits[a] < 0 || home_rspo_credits[a] < 0 || home_dato_credits[a] < 0) begin
       fail($sformatf("home sent to agent %0d without credit", a));
     end
