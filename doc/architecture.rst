@@ -147,6 +147,23 @@ that has a request waiting and holds fewer trackers than its reservation.
 Eviction trackers take any free tracker. Counting live evictions against the
 reserve keeps the reserve from idling while evictions are running.
 
+A request that fails the rule, and an Evict that must chain when no tracker is
+free, is answered with RetryAck and leaves its slot. The ingress then owes that
+agent one grant of the request's class. Grants are chosen in the same class and
+aging order as requests, round robin over agents within a class, and at most one
+RetryAck and one CreditGrant leave the ingress per cycle. Each agent has a
+two-entry RetryAck queue and a two-entry CreditGrant queue in ``nhn_rsp_out``,
+and the ingress sends only while the queue has room.
+
+An issued grant holds a tracker until its granted request takes one. The rule
+counts these held grants as taken trackers. A grant may also be backed by a
+draining tracker, which has its memory read issued and waits only for the data
+return and CompAck. Backing grants with free trackers alone kept each tracker
+idle for the whole resend and kept the large build's streaming rate below its
+target. A new request takes a free tracker only beyond the grants that draining
+trackers do not cover. A granted request needs only a free tracker outside the
+eviction reserve, and it waits in its slot until one is free.
+
 P0 takes the lowest free tracker and P3 the highest, and both can allocate in
 one cycle. While a pass is in P3, P0 admits a new request only if one more
 tracker than the rule requires is free, so the two never take the same one.

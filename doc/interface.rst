@@ -776,9 +776,13 @@ CreditGrant with the class, in the same order, when a tracker can be given. The
 agent resends the request with ``granted`` set. A granted request is never
 refused again, so no requester is retried twice for one grant.
 
-RetryAck and credit grants are built in a later landing. Until then a request
-that cannot take a tracker stays in its request buffer slot until the admission
-rule lets it in, and its credit returns when it leaves the slot.
+RetryAck carries the request's ``txn_id`` and class. CreditGrant carries only
+the class, so the agent may use it for any retried request of that class. A grant
+is issued when a tracker can be given to that class, and the tracker is held for
+the granted request, which waits in its slot if the tracker has not freed yet.
+An Evict that cannot complete without a tracker and finds none free is retried
+in the same way. A request with ``granted`` set for which no grant of its class is
+outstanding is dropped and logged as ``ERR_NO_CREDIT``.
 
 Memory port
 -----------
@@ -941,7 +945,7 @@ Errors
      - Cause
      - Action
    * - 1 ``ERR_NO_CREDIT``
-     - flit sent without a credit
+     - flit sent without a credit, or a request with ``granted`` set and no grant outstanding
      - flit dropped
    * - 2 ``ERR_BAD_OPCODE``
      - undefined request opcode

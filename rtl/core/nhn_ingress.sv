@@ -30,10 +30,18 @@ module nhn_ingress
     input  logic                                 evict_comp_valid_i,
     input  agent_t                               evict_comp_agent_i,
     input  agent_mask_t                          evict_comp_sent_i,
+    // RetryAck and CreditGrant toward RSP_OUT
+    output logic                                 retry_rsp_valid_o,
+    output rspo_req_t                            retry_rsp_o,
+    input  agent_mask_t                          retry_rsp_room_i,
+    output logic                                 grant_rsp_valid_o,
+    output rspo_req_t                            grant_rsp_o,
+    input  agent_mask_t                          grant_rsp_room_i,
     // tracker accounting
     input  logic        [        TrkW:0]         trk_free_count_i,
     input  logic        [NumClasses-1:0][TrkW:0] trk_class_count_i,
     input  logic        [        TrkW:0]         trk_evict_count_i,
+    input  logic        [        TrkW:0]         trk_drain_count_i,
     // configuration
     input  logic        [NumClasses-1:0][TrkW:0] class_reserve_i,
     input  logic        [NumClasses-1:0][   7:0] aging_threshold_i,
@@ -47,22 +55,27 @@ module nhn_ingress
   localparam int unsigned SlotIdxW = $clog2(NumSlots);
   localparam int unsigned CountW = TrkW + 4;
   localparam int unsigned AgeW = 8;
+  localparam int unsigned GrantW = TxnW + 1;
 
   typedef logic [NumSlots-1:0] slot_mask_t;
   typedef logic [SlotIdxW-1:0] slot_idx_t;
   typedef logic [CreditW-1:0] credit_t;
   typedef logic [CountW-1:0] count_t;
+  typedef logic [GrantW-1:0] grant_count_t;
 
   // request slots
   slot_mask_t                              slot_valid_q;
   slot_mask_t                              slot_valid_d;
   slot_mask_t                              slot_wait_q;
   slot_mask_t                              slot_wait_d;
+  slot_mask_t                              slot_bounce_q;
+  slot_mask_t                              slot_bounce_d;
   req_t       [NumSlots-1:0]               slot_req_q;
   slot_mask_t                              slot_arrive;
   req_t       [NumSlots-1:0]               slot_req;
   logic       [NumSlots-1:0][ReqSlotW-1:0] slot_local;
   slot_mask_t                              slot_needs_trk;
+  slot_mask_t                              slot_granted;
   slot_mask_t                              slot_offered;
   slot_mask_t                              slot_evict_done;
 
@@ -71,6 +84,8 @@ module nhn_ingress
   slot_idx_t                               offer_slot_q;
   req_t                                    offer_req_q;
   logic                                    offer_needs_trk_q;
+  logic                                    offer_granted_q;
+  logic                                    offer_take_plain;
   logic                                    offer_fire;
   logic                                    offer_take;
   logic                                    keep_offer;
@@ -80,24 +95,33 @@ module nhn_ingress
 
   assign offer_fire = offer_valid_q && new_ready_i;
   assign offer_take = offer_valid_q && offer_needs_trk_q;
+  assign offer_take_plain = offer_take && !offer_granted_q;
 
   // arrivals from the agents
-  agent_mask_t                 agent_accept;
-  agent_mask_t                 agent_consume;
-  req_t        [NumAgents-1:0] agent_req;
-  err_kind_e   [NumAgents-1:0] agent_err;
-  credit_t     [NumAgents-1:0] given_q;
-  credit_t     [NumAgents-1:0] pending_q;
-  agent_mask_t                 credit_q;
+  agent_mask_t                                  agent_accept;
+  agent_mask_t                                  agent_consume;
+  req_t         [NumAgents-1:0]                 agent_req;
+  err_kind_e    [NumAgents-1:0]                 agent_err;
+  credit_t      [NumAgents-1:0]                 given_q;
+  credit_t      [NumAgents-1:0]                 pending_q;
+  agent_mask_t                                  credit_q;
+  agent_mask_t                                  agent_grant_used;
+  agent_mask_t                                  agent_grant_lost;
+
+  // grants owed to each agent and class, and grants sent but not yet used
+  grant_count_t [NumAgents-1:0][NumClasses-1:0] owed_q;
+  grant_count_t [NumAgents-1:0][NumClasses-1:0] issued_q;
 
   for (genvar agent = 0; agent < NumAgents; agent++) begin : g_agent_in
     req_flit_t flit;
     logic      bad_opcode;
     logic      misaligned;
+    logic      bad_grant;
 
     assign flit                     = req_flit_i[agent];
     assign bad_opcode               = !is_agent_op(flit.opcode);
     assign misaligned               = is_atomic(flit.opcode) && (flit.addr[2:0] != '0);
+    assign bad_grant                = flit.granted && (issued_q[agent][flit.qos] == '0);
 
     assign agent_req[agent].opcode  = flit.opcode;
     assign agent_req[agent].addr    = flit.addr;
@@ -112,7 +136,7 @@ module nhn_ingress
         agent_err[agent] = ERR_NONE;
       end else if (!connected_i[agent]) begin
         agent_err[agent] = ERR_DISCONNECTED;
-      end else if (given_q[agent] == '0) begin
+      end else if ((given_q[agent] == '0) || bad_grant) begin
         agent_err[agent] = ERR_NO_CREDIT;
       end else if (bad_opcode) begin
         agent_err[agent] = ERR_BAD_OPCODE;
@@ -123,7 +147,11 @@ module nhn_ingress
 
     // a flit with a credit uses it even when it is refused, so the slot stays free
     assign agent_consume[agent] = req_valid_i[agent] && connected_i[agent] && (given_q[agent] != '0);
-    assign agent_accept[agent] = agent_consume[agent] && !bad_opcode && !misaligned;
+    assign agent_accept[agent] = agent_consume[agent] && !bad_grant && !bad_opcode && !misaligned;
+    assign agent_grant_used[agent] = agent_consume[agent] && flit.granted && !bad_grant;
+
+    // a refused granted flit gives its reservation back
+    assign agent_grant_lost[agent] = agent_grant_used[agent] && !agent_accept[agent];
   end
 
   // arrivals from the I/O port
@@ -173,6 +201,7 @@ module nhn_ingress
       assign slot_req[slot] = slot_arrive[slot] ? agent_req[Source] : slot_req_q[slot];
     end
     assign slot_needs_trk[slot] = IsIo || (slot_req[slot].opcode != REQ_EVICT);
+    assign slot_granted[slot] = !IsIo && slot_req[slot].granted;
     assign slot_offered[slot] = offer_valid_q && (offer_slot_q == SlotIdxW'(slot));
     assign slot_evict_done[slot] = evict_done_i && (evict_done_src_i == src_t'(Source))
         && (evict_done_slot_i == ReqSlotW'(Local));
@@ -180,14 +209,33 @@ module nhn_ingress
 
   // admission: the eviction reserve is hard, class reservations bind only under demand
   logic   [NumClasses-1:0] demand;
+  logic   [NumClasses-1:0] owed_class;
   count_t                  evict_need;
+  count_t [NumClasses-1:0] reserved_q;
+  count_t                  reserved_total;
   count_t [NumClasses-1:0] class_held;
   count_t [NumClasses-1:0] shortfall;
   count_t                  short_total;
+  count_t [NumClasses-1:0] class_need;
   logic   [NumClasses-1:0] class_ok;
+  logic   [NumClasses-1:0] class_ok_after_grant;
+  logic   [NumClasses-1:0] grant_ok;
+  count_t                  drain_count;
+  count_t                  drain_backing;
+  count_t                  drain_backing_after_grant;
+  logic                    granted_ok;
+  logic                    grant_fire;
 
   always_comb begin
-    demand = '0;
+    owed_class = '0;
+    for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        if (owed_q[agent][cls] != '0) begin
+          owed_class[cls] = 1'b1;
+        end
+      end
+    end
+    demand = owed_class;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       if ((slot_valid_q[slot] || slot_arrive[slot]) && slot_needs_trk[slot]) begin
         demand[slot_req[slot].qos] = 1'b1;
@@ -198,11 +246,19 @@ module nhn_ingress
   assign evict_need = (trk_evict_count_i >= (TrkW + 1)'(EvictReserve)) ? '0 :
       count_t'(EvictReserve) - count_t'(trk_evict_count_i);
 
+  // a grant holds a tracker from its issue until its request takes one
+  always_comb begin
+    reserved_total = '0;
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      reserved_total = reserved_total + reserved_q[cls];
+    end
+  end
+
   always_comb begin
     short_total = '0;
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      class_held[cls] = count_t'(trk_class_count_i[cls])
-          + count_t'(offer_take && (offer_req_q.qos == class_t'(cls)));
+      class_held[cls] = count_t'(trk_class_count_i[cls]) + reserved_q[cls]
+          + count_t'(offer_take_plain && (offer_req_q.qos == class_t'(cls)));
       shortfall[cls] = '0;
       if (demand[cls] && (class_held[cls] < count_t'(class_reserve_i[cls]))) begin
         shortfall[cls] = count_t'(class_reserve_i[cls]) - class_held[cls];
@@ -210,20 +266,46 @@ module nhn_ingress
       short_total = short_total + shortfall[cls];
     end
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      class_ok[cls] = count_t'(trk_free_count_i)
-          > (evict_need + short_total - shortfall[cls] + count_t'(offer_take));
+      class_need[cls] = evict_need + short_total - shortfall[cls] + reserved_total
+          + count_t'(offer_take_plain);
+      class_ok[cls] = count_t'(trk_free_count_i) + drain_backing > class_need[cls];
+      class_ok_after_grant[cls] = count_t'(trk_free_count_i) + drain_backing_after_grant
+          > (class_need[cls] + count_t'(1));
+      grant_ok[cls] = count_t'(trk_free_count_i) + drain_count > class_need[cls];
     end
   end
+
+  // grants also count trackers that wait only for memory data and CompAck, because a grant
+  // held on a free tracker idles it for the whole resend. A new request may take a free
+  // tracker only beyond the grants that the draining trackers do not cover.
+  assign drain_count = count_t'(trk_drain_count_i);
+  assign drain_backing = (drain_count < reserved_total) ? drain_count : reserved_total;
+  assign drain_backing_after_grant = (drain_count < (reserved_total + count_t'(1))) ?
+      drain_count : (reserved_total + count_t'(1));
+
+  // a granted request needs only a free tracker outside the eviction reserve
+  assign granted_ok = count_t'(trk_free_count_i) > (evict_need + count_t'(offer_take));
 
   // candidates by class
   slot_mask_t                  candidate;
   slot_mask_t [NumClasses-1:0] class_candidate;
   logic       [NumClasses-1:0] class_has;
+  slot_mask_t                  slot_idle;
+  logic                        admit;
 
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      candidate[slot] = ((slot_valid_q[slot] && !slot_wait_q[slot] && !slot_offered[slot])
-          || slot_arrive[slot]) && (!slot_needs_trk[slot] || class_ok[slot_req[slot].qos]);
+      slot_idle[slot] = slot_valid_q[slot] && !slot_wait_q[slot] && !slot_offered[slot];
+      if (!slot_needs_trk[slot]) begin
+        admit = !slot_bounce_q[slot];
+      end else if (slot_granted[slot]) begin
+        admit = granted_ok;
+      end else if (grant_fire) begin
+        admit = class_ok_after_grant[slot_req[slot].qos];
+      end else begin
+        admit = class_ok[slot_req[slot].qos];
+      end
+      candidate[slot] = (slot_idle[slot] || slot_arrive[slot]) && admit;
     end
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
@@ -241,7 +323,7 @@ module nhn_ingress
   class_t                            sel_class;
 
   always_comb begin
-    waiting = '0;
+    waiting = owed_class;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       if (slot_valid_q[slot] && !slot_wait_q[slot]) begin
         waiting[slot_req_q[slot].qos] = 1'b1;
@@ -263,6 +345,148 @@ module nhn_ingress
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       if (class_has[cls] && promoted[cls]) begin
         sel_class = class_t'(cls);
+      end
+    end
+  end
+
+  // grants in the same class order, round robin over agents inside a class
+  agent_mask_t [NumClasses-1:0] grant_req;
+  logic        [NumClasses-1:0] grant_has;
+  agent_mask_t [NumClasses-1:0] grant_gnt;
+  agent_t      [NumClasses-1:0] grant_idx;
+  logic        [NumClasses-1:0] grant_gnt_valid;
+  class_t                       grant_class;
+  agent_t                       grant_agent;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+        grant_req[cls][agent] = (owed_q[agent][cls] != '0) && grant_rsp_room_i[agent];
+      end
+      grant_has[cls] = (grant_req[cls] != '0) && grant_ok[cls];
+    end
+    grant_class = '0;
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      if (grant_has[cls]) begin
+        grant_class = class_t'(cls);
+      end
+    end
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      if (grant_has[cls] && promoted[cls]) begin
+        grant_class = class_t'(cls);
+      end
+    end
+  end
+
+  for (genvar cls = 0; cls < NumClasses; cls++) begin : g_grant_arb
+    nhn_rr_arb #(
+        .Width(NumAgents)
+    ) u_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (grant_req[cls]),
+        .advance_i(grant_fire && (grant_class == class_t'(cls))),
+        .gnt_o    (grant_gnt[cls]),
+        .idx_o    (grant_idx[cls]),
+        .valid_o  (grant_gnt_valid[cls])
+    );
+  end
+
+  assign grant_fire  = (grant_has != '0);
+  assign grant_agent = grant_idx[grant_class];
+
+  // RetryAck to a request refused a tracker, or to an Evict that bounced
+  slot_mask_t retry_cand;
+  logic       retry_fire;
+  slot_idx_t  retry_slot;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_retry_cand
+    localparam int unsigned Source = slot / ReqCredits;
+
+    if (slot >= AgentSlots) begin : g_io
+      assign retry_cand[slot] = 1'b0;
+    end else begin : g_agent
+      assign retry_cand[slot] = slot_idle[slot] && !slot_granted[slot]
+          && (slot_bounce_q[slot] || (slot_needs_trk[slot] && !class_ok[slot_req_q[slot].qos]))
+          && retry_rsp_room_i[Source];
+    end
+  end
+
+  always_comb begin
+    retry_slot = '0;
+    for (int slot = NumSlots - 1; slot >= 0; slot--) begin
+      if (retry_cand[slot]) begin
+        retry_slot = slot_idx_t'(slot);
+      end
+    end
+  end
+
+  assign retry_fire = (retry_cand != '0);
+
+  always_comb begin
+    retry_rsp_o             = '0;
+    retry_rsp_o.agent       = agent_t'(slot_req_q[retry_slot].src);
+    retry_rsp_o.flit.opcode = RSPO_RETRY_ACK;
+    retry_rsp_o.flit.txn_id = slot_req_q[retry_slot].txn_id;
+    retry_rsp_o.flit.qos    = slot_req_q[retry_slot].qos;
+    grant_rsp_o             = '0;
+    grant_rsp_o.agent       = grant_agent;
+    grant_rsp_o.flit.opcode = RSPO_CREDIT_GRANT;
+    grant_rsp_o.flit.qos    = grant_class;
+  end
+
+  assign retry_rsp_valid_o = retry_fire;
+  assign grant_rsp_valid_o = grant_fire;
+
+  // owed, issued and reserved grants
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q   <= '0;
+      issued_q <= '0;
+    end else begin
+      for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+        for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+          owed_q[agent][cls] <= owed_q[agent][cls]
+              + grant_count_t'(retry_fire && (retry_rsp_o.agent == agent_t'(agent))
+                               && (retry_rsp_o.flit.qos == class_t'(cls)))
+              - grant_count_t'(grant_fire && (grant_agent == agent_t'(agent))
+                               && (grant_class == class_t'(cls)));
+          issued_q[agent][cls] <= issued_q[agent][cls]
+              + grant_count_t'(grant_fire && (grant_agent == agent_t'(agent))
+                               && (grant_class == class_t'(cls)))
+              - grant_count_t'(agent_grant_used[agent] && (req_flit_i[agent].qos == class_t'(cls)));
+        end
+      end
+    end
+  end
+
+  count_t [NumClasses-1:0] reserve_drop;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      reserve_drop[cls] = count_t'(offer_fire && offer_take && offer_granted_q
+                                   && (offer_req_q.qos == class_t'(cls)));
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        if (slot_evict_done[slot] && !evict_bounce_i && slot_granted[slot]
+            && (slot_req_q[slot].qos == class_t'(cls))) begin
+          reserve_drop[cls] = reserve_drop[cls] + count_t'(1);
+        end
+      end
+      for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+        if (agent_grant_lost[agent] && (req_flit_i[agent].qos == class_t'(cls))) begin
+          reserve_drop[cls] = reserve_drop[cls] + count_t'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        reserved_q[cls] <= reserved_q[cls]
+            + count_t'(grant_fire && (grant_class == class_t'(cls))) - reserve_drop[cls];
       end
     end
   end
@@ -291,8 +515,9 @@ module nhn_ingress
 
   // slot state
   always_comb begin
-    slot_valid_d = slot_valid_q | slot_arrive;
-    slot_wait_d  = slot_wait_q;
+    slot_valid_d  = slot_valid_q | slot_arrive;
+    slot_wait_d   = slot_wait_q;
+    slot_bounce_d = slot_bounce_q;
     if (offer_fire && offer_needs_trk_q) begin
       slot_valid_d[offer_slot_q] = 1'b0;
     end else if (offer_fire) begin
@@ -303,18 +528,26 @@ module nhn_ingress
         slot_wait_d[slot] = 1'b0;
         if (!evict_bounce_i) begin
           slot_valid_d[slot] = 1'b0;
+        end else if (!slot_granted[slot]) begin
+          slot_bounce_d[slot] = 1'b1;
         end
       end
+    end
+    if (retry_fire) begin
+      slot_valid_d[retry_slot]  = 1'b0;
+      slot_bounce_d[retry_slot] = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_valid_q <= '0;
-      slot_wait_q  <= '0;
+      slot_valid_q  <= '0;
+      slot_wait_q   <= '0;
+      slot_bounce_q <= '0;
     end else begin
-      slot_valid_q <= slot_valid_d;
-      slot_wait_q  <= slot_wait_d;
+      slot_valid_q  <= slot_valid_d;
+      slot_wait_q   <= slot_wait_d;
+      slot_bounce_q <= slot_bounce_d;
     end
   end
 
@@ -338,11 +571,13 @@ module nhn_ingress
       offer_slot_q      <= '0;
       offer_req_q       <= '0;
       offer_needs_trk_q <= 1'b0;
+      offer_granted_q   <= 1'b0;
     end else if (load_offer) begin
       offer_valid_q     <= 1'b1;
       offer_slot_q      <= sel_slot;
       offer_req_q       <= slot_req[sel_slot];
       offer_needs_trk_q <= slot_needs_trk[sel_slot];
+      offer_granted_q   <= slot_granted[sel_slot];
     end else if (!keep_offer) begin
       offer_valid_q <= 1'b0;
     end
@@ -359,7 +594,8 @@ module nhn_ingress
       age_q <= '0;
     end else begin
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-        if (!waiting[cls] || (offer_fire && (offer_req_q.qos == class_t'(cls)))) begin
+        if (!waiting[cls] || (offer_fire && (offer_req_q.qos == class_t'(cls)))
+            || (grant_fire && (grant_class == class_t'(cls)))) begin
           age_q[cls] <= '0;
         end else if (age_q[cls] != '1) begin
           age_q[cls] <= age_q[cls] + AgeW'(1);
@@ -475,7 +711,7 @@ module nhn_ingress
 
   logic unused_arb;
 
-  assign unused_arb = ^{class_gnt, class_gnt_valid, io_req_i.src};
+  assign unused_arb = ^{class_gnt, class_gnt_valid, grant_gnt, grant_gnt_valid, io_req_i.src};
 
   // checks
   `NHN_ASSERT(a_ingress_offer_live,
@@ -488,5 +724,18 @@ module nhn_ingress
   `NHN_ASSERT(a_ingress_io_credit, io_free_slots >= io_given_q)
   `NHN_ASSERT(a_ingress_io_source, !io_req_valid_i || (io_req_i.src == src_t'(IoSrc)))
   `NHN_ASSERT_KNOWN(a_ingress_valid_known, new_valid_o)
+  `NHN_ASSERT_NEVER(a_ingress_retry_granted, retry_fire && slot_granted[retry_slot])
+  `NHN_ASSERT_NEVER(a_ingress_retry_no_room,
+                    retry_rsp_valid_o && !retry_rsp_room_i[retry_rsp_o.agent])
+  `NHN_ASSERT_NEVER(a_ingress_grant_no_room,
+                    grant_rsp_valid_o && !grant_rsp_room_i[grant_rsp_o.agent])
+  `NHN_ASSERT_NEVER(a_ingress_retry_offered, retry_fire && load_offer && (sel_slot == retry_slot))
+  `NHN_ASSERT_NEVER(a_ingress_owed_overflow,
+                    retry_fire && (owed_q[retry_rsp_o.agent][retry_rsp_o.flit.qos] == '1))
+  `NHN_ASSERT(a_ingress_reserve_held, reserved_total <= count_t'(NumTrackers))
+
+  for (genvar cls = 0; cls < NumClasses; cls++) begin : g_reserve_check
+    `NHN_ASSERT(a_ingress_reserve_drop, reserve_drop[cls] <= reserved_q[cls])
+  end
 
 endmodule

@@ -16,6 +16,13 @@ module nhn_rsp_out
     input  logic                        evict_comp_valid_i,
     input  rspo_req_t                   evict_comp_i,
     output agent_mask_t                 evict_comp_sent_o,
+    // RetryAck and CreditGrant from the ingress
+    input  logic                        retry_rsp_valid_i,
+    input  rspo_req_t                   retry_rsp_i,
+    output agent_mask_t                 retry_rsp_room_o,
+    input  logic                        grant_rsp_valid_i,
+    input  rspo_req_t                   grant_rsp_i,
+    output agent_mask_t                 grant_rsp_room_o,
     // RSP_OUT channel
     output agent_mask_t                 rspo_valid_o,
     output rspo_flit_t  [NumAgents-1:0] rspo_flit_o,
@@ -25,10 +32,14 @@ module nhn_rsp_out
   agent_mask_t trk_push;
   agent_mask_t trk_full;
   agent_mask_t evict_push;
+  agent_mask_t retry_push;
+  agent_mask_t grant_push;
 
   assign trk_rsp_ready_o = !trk_full[trk_rsp_i.agent];
   assign trk_push = (trk_rsp_valid_i && trk_rsp_ready_o) ? agent_onehot(trk_rsp_i.agent) : '0;
   assign evict_push = evict_comp_valid_i ? agent_onehot(evict_comp_i.agent) : '0;
+  assign retry_push = retry_rsp_valid_i ? agent_onehot(retry_rsp_i.agent) : '0;
+  assign grant_push = grant_rsp_valid_i ? agent_onehot(grant_rsp_i.agent) : '0;
 
   for (genvar agent_idx = 0; agent_idx < NumAgents; agent_idx++) begin : g_port
     nhn_rsp_out_port u_port (
@@ -42,6 +53,12 @@ module nhn_rsp_out
         .evict_push_i(evict_push[agent_idx]),
         .evict_flit_i(evict_comp_i.flit),
         .evict_sent_o(evict_comp_sent_o[agent_idx]),
+        .retry_push_i(retry_push[agent_idx]),
+        .retry_flit_i(retry_rsp_i.flit),
+        .retry_room_o(retry_rsp_room_o[agent_idx]),
+        .grant_push_i(grant_push[agent_idx]),
+        .grant_flit_i(grant_rsp_i.flit),
+        .grant_room_o(grant_rsp_room_o[agent_idx]),
         .rspo_valid_o(rspo_valid_o[agent_idx]),
         .rspo_flit_o (rspo_flit_o[agent_idx])
     );
@@ -53,5 +70,11 @@ module nhn_rsp_out
   `NHN_ASSERT_NEVER(a_rspo_trk_before_init, trk_rsp_valid_i && !init_done_i)
   `NHN_ASSERT_NEVER(a_rspo_evict_before_init, evict_comp_valid_i && !init_done_i)
   `NHN_ASSERT(a_rspo_evict_is_comp, !evict_comp_valid_i || (evict_comp_i.flit.opcode == RSPO_COMP))
+  `NHN_ASSERT_NEVER(a_rspo_retry_before_init, retry_rsp_valid_i && !init_done_i)
+  `NHN_ASSERT_NEVER(a_rspo_grant_before_init, grant_rsp_valid_i && !init_done_i)
+  `NHN_ASSERT(a_rspo_retry_opcode,
+              !retry_rsp_valid_i || (retry_rsp_i.flit.opcode == RSPO_RETRY_ACK))
+  `NHN_ASSERT(a_rspo_grant_opcode,
+              !grant_rsp_valid_i || (grant_rsp_i.flit.opcode == RSPO_CREDIT_GRANT))
 
 endmodule

@@ -4,7 +4,8 @@ module nhn_rsp_out_port
   import nhn_cfg_pkg::*;
   import nhn_pkg::*;
 #(
-    parameter int unsigned TrkQueueDepth = 2
+    parameter int unsigned TrkQueueDepth   = 2,
+    parameter int unsigned RetryQueueDepth = 2
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -18,6 +19,13 @@ module nhn_rsp_out_port
     input  logic       evict_push_i,
     input  rspo_flit_t evict_flit_i,
     output logic       evict_sent_o,
+    // RetryAcks and CreditGrants
+    input  logic       retry_push_i,
+    input  rspo_flit_t retry_flit_i,
+    output logic       retry_room_o,
+    input  logic       grant_push_i,
+    input  rspo_flit_t grant_flit_i,
+    output logic       grant_room_o,
     // RSP_OUT channel of this agent
     output logic       rspo_valid_o,
     output rspo_flit_t rspo_flit_o
@@ -26,7 +34,10 @@ module nhn_rsp_out_port
   // response sources
   localparam int unsigned SrcTrk = 0;
   localparam int unsigned SrcEvict = 1;
-  localparam int unsigned NumSources = 2;
+  localparam int unsigned SrcRetry = 2;
+  localparam int unsigned SrcGrant = 3;
+  localparam int unsigned NumSources = 4;
+  localparam int unsigned SourceW = $clog2(NumSources);
 
   logic       [                  CreditW-1:0] credit_q;
   logic       [                  CreditW-1:0] credit_d;
@@ -35,14 +46,20 @@ module nhn_rsp_out_port
   logic       [               NumSources-1:0] source_grant;
   logic       [               NumSources-1:0] source_pop;
   rspo_flit_t [               NumSources-1:0] source_flit;
-  logic                                       source_idx;
+  logic       [                  SourceW-1:0] source_idx;
   logic                                       source_valid;
   logic                                       evict_full;
   logic                                       trk_empty;
   logic                                       evict_empty;
+  logic                                       retry_full;
+  logic                                       retry_empty;
+  logic                                       grant_full;
+  logic                                       grant_empty;
 
   logic       [$clog2(TrkQueueDepth + 1)-1:0] unused_trk_count;
   logic       [   $clog2(ReqCredits + 1)-1:0] unused_evict_count;
+  logic       [$clog2(RetryQueueDepth+1)-1:0] unused_retry_count;
+  logic       [$clog2(RetryQueueDepth+1)-1:0] unused_grant_count;
 
   nhn_fifo #(
       .Depth (TrkQueueDepth),
@@ -75,8 +92,44 @@ module nhn_rsp_out_port
       .count_o(unused_evict_count)
   );
 
+  // the ingress pushes only while there is room
+  nhn_fifo #(
+      .Depth (RetryQueueDepth),
+      .data_t(rspo_flit_t)
+  ) u_retry_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (retry_push_i),
+      .data_i (retry_flit_i),
+      .full_o (retry_full),
+      .pop_i  (source_pop[SrcRetry]),
+      .data_o (source_flit[SrcRetry]),
+      .empty_o(retry_empty),
+      .count_o(unused_retry_count)
+  );
+
+  nhn_fifo #(
+      .Depth (RetryQueueDepth),
+      .data_t(rspo_flit_t)
+  ) u_grant_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (grant_push_i),
+      .data_i (grant_flit_i),
+      .full_o (grant_full),
+      .pop_i  (source_pop[SrcGrant]),
+      .data_o (source_flit[SrcGrant]),
+      .empty_o(grant_empty),
+      .count_o(unused_grant_count)
+  );
+
+  assign retry_room_o = !retry_full;
+  assign grant_room_o = !grant_full;
+
   assign source_ready[SrcTrk] = !trk_empty;
   assign source_ready[SrcEvict] = !evict_empty;
+  assign source_ready[SrcRetry] = !retry_empty;
+  assign source_ready[SrcGrant] = !grant_empty;
   assign has_credit = (credit_q != '0);
 
   nhn_rr_arb #(
@@ -118,6 +171,8 @@ module nhn_rsp_out_port
   `NHN_ASSERT_NEVER(a_rspo_send_without_credit, rspo_valid_o && !has_credit)
   `NHN_ASSERT_NEVER(a_rspo_trk_overflow, trk_push_i && trk_full_o)
   `NHN_ASSERT_NEVER(a_rspo_evict_overflow, evict_push_i && evict_full)
+  `NHN_ASSERT_NEVER(a_rspo_retry_overflow, retry_push_i && retry_full)
+  `NHN_ASSERT_NEVER(a_rspo_grant_overflow, grant_push_i && grant_full)
   `NHN_ASSERT_ONEHOT0(a_rspo_pop_onehot, source_pop)
   `NHN_ASSERT_KNOWN(a_rspo_valid_known, rspo_valid_o)
 

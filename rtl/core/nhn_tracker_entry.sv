@@ -58,6 +58,7 @@ module nhn_tracker_entry
     output dbuf_t                          release_idx_o,
     // state
     output logic                           busy_o,
+    output logic                           drain_o,
     output logic                           evict_o,
     output trk_phase_e                     phase_o,
     output trk_t                           pred_o,
@@ -442,6 +443,17 @@ module nhn_tracker_entry
 
   // state
   assign busy_o = (phase_q != TRK_IDLE);
+
+  // only the memory data and CompAck are left
+  trk_work_t work_left_over;
+
+  always_comb begin
+    work_left_over          = work_q;
+    work_left_over.rd_wait  = 1'b0;
+    work_left_over.ack_wait = 1'b0;
+  end
+
+  assign drain_o = in_exec && work_q.ack_wait && !work_left(work_left_over);
   assign evict_o = evict_q;
   assign phase_o = phase_q;
   assign pred_o = pred_q;

@@ -26,6 +26,7 @@ module nhn_trackers
     output logic       [         TrkW:0]         free_count_o,
     output logic       [ NumClasses-1:0][TrkW:0] class_count_o,
     output logic       [         TrkW:0]         evict_count_o,
+    output logic       [         TrkW:0]         drain_count_o,
     // re-entry into P0
     output logic                                 reent_valid_o,
     output trk_t                                 reent_trk_o,
@@ -75,6 +76,7 @@ module nhn_trackers
   // per-tracker state
   trk_mask_t                                    busy;
   trk_mask_t                                    evict;
+  trk_mask_t                                    draining;
   trk_phase_e   [NumTrackers-1:0]               phase;
   trk_t         [NumTrackers-1:0]               pred;
   class_t       [NumTrackers-1:0]               qos;
@@ -186,6 +188,7 @@ module nhn_trackers
         .release_want_o      (release_want[trk]),
         .release_idx_o       (release_idx[trk]),
         .busy_o              (busy[trk]),
+        .drain_o             (draining[trk]),
         .evict_o             (evict[trk]),
         .phase_o             (phase[trk]),
         .pred_o              (pred[trk]),
@@ -235,6 +238,7 @@ module nhn_trackers
   // accounting for the ingress
   assign free_count_o = count_trackers(~trk_busy_o);
   assign evict_count_o = count_trackers(busy & evict);
+  assign drain_count_o = count_trackers(draining);
   for (genvar class_idx = 0; class_idx < NumClasses; class_idx++) begin : g_class
     trk_mask_t in_class;
     for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_trk

@@ -133,6 +133,12 @@ module nhn_top
   req_t                                  new_req;
   logic        [   ReqSlotW-1:0]         new_slot;
   logic                                  new_needs_trk;
+  logic                                  retry_rsp_valid;
+  rspo_req_t                             retry_rsp;
+  agent_mask_t                           retry_rsp_room;
+  logic                                  grant_rsp_valid;
+  rspo_req_t                             grant_rsp;
+  agent_mask_t                           grant_rsp_room;
   logic                                  new_ready;
   logic                                  evict_done;
   src_t                                  evict_done_src;
@@ -154,6 +160,7 @@ module nhn_top
   logic        [         TrkW:0]         trk_free_count;
   logic        [ NumClasses-1:0][TrkW:0] trk_class_count;
   logic        [         TrkW:0]         trk_evict_count;
+  logic        [         TrkW:0]         trk_drain_count;
 
   logic                                  reent_valid;
   trk_t                                  reent_trk;
@@ -254,9 +261,16 @@ module nhn_top
       .evict_comp_valid_i(evict_comp_valid),
       .evict_comp_agent_i(evict_comp.agent),
       .evict_comp_sent_i (evict_comp_sent),
+      .retry_rsp_valid_o (retry_rsp_valid),
+      .retry_rsp_o       (retry_rsp),
+      .retry_rsp_room_i  (retry_rsp_room),
+      .grant_rsp_valid_o (grant_rsp_valid),
+      .grant_rsp_o       (grant_rsp),
+      .grant_rsp_room_i  (grant_rsp_room),
       .trk_free_count_i  (trk_free_count),
       .trk_class_count_i (trk_class_count),
       .trk_evict_count_i (trk_evict_count),
+      .trk_drain_count_i (trk_drain_count),
       .class_reserve_i   (class_reserve),
       .aging_threshold_i (aging_threshold),
       .err_valid_o       (ingress_err_valid),
@@ -324,6 +338,7 @@ module nhn_top
       .free_count_o      (trk_free_count),
       .class_count_o     (trk_class_count),
       .evict_count_o     (trk_evict_count),
+      .drain_count_o     (trk_drain_count),
       .reent_valid_o     (reent_valid),
       .reent_trk_o       (reent_trk),
       .reent_kind_o      (reent_kind),
@@ -406,6 +421,12 @@ module nhn_top
       .evict_comp_valid_i(evict_comp_valid),
       .evict_comp_i      (evict_comp),
       .evict_comp_sent_o (evict_comp_sent),
+      .retry_rsp_valid_i (retry_rsp_valid),
+      .retry_rsp_i       (retry_rsp),
+      .retry_rsp_room_o  (retry_rsp_room),
+      .grant_rsp_valid_i (grant_rsp_valid),
+      .grant_rsp_i       (grant_rsp),
+      .grant_rsp_room_o  (grant_rsp_room),
       .rspo_valid_o      (rspo_valid_o),
       .rspo_flit_o       (rspo_flit_o),
       .rspo_credit_i     (rspo_credit_i)
