@@ -75,6 +75,8 @@ module nhn_ingress
   req_t       [NumSlots-1:0]               slot_req;
   logic       [NumSlots-1:0][ReqSlotW-1:0] slot_local;
   slot_mask_t                              slot_needs_trk;
+  slot_mask_t                              slot_bad;
+  slot_mask_t                              slot_bad_q;
   slot_mask_t                              slot_granted;
   slot_mask_t                              slot_offered;
   slot_mask_t                              slot_evict_done;
@@ -107,6 +109,7 @@ module nhn_ingress
   agent_mask_t                                  credit_q;
   agent_mask_t                                  agent_grant_used;
   agent_mask_t                                  agent_grant_lost;
+  agent_mask_t                                  agent_bad;
 
   // grants owed to each agent and class, and grants sent but not yet used
   grant_count_t [NumAgents-1:0][NumClasses-1:0] owed_q;
@@ -145,13 +148,14 @@ module nhn_ingress
       end
     end
 
-    // a flit with a credit uses it even when it is refused, so the slot stays free
+    // a bad request takes a slot only to be answered with an error completion
     assign agent_consume[agent] = req_valid_i[agent] && connected_i[agent] && (given_q[agent] != '0);
-    assign agent_accept[agent] = agent_consume[agent] && !bad_grant && !bad_opcode && !misaligned;
+    assign agent_bad[agent] = bad_opcode || misaligned;
+    assign agent_accept[agent] = agent_consume[agent] && !bad_grant;
     assign agent_grant_used[agent] = agent_consume[agent] && flit.granted && !bad_grant;
 
     // a refused granted flit gives its reservation back
-    assign agent_grant_lost[agent] = agent_grant_used[agent] && !agent_accept[agent];
+    assign agent_grant_lost[agent] = agent_grant_used[agent] && agent_bad[agent];
   end
 
   // arrivals from the I/O port
@@ -200,6 +204,11 @@ module nhn_ingress
     end else begin : g_agent_req
       assign slot_req[slot] = slot_arrive[slot] ? agent_req[Source] : slot_req_q[slot];
     end
+    if (IsIo) begin : g_io_bad
+      assign slot_bad[slot] = 1'b0;
+    end else begin : g_agent_bad
+      assign slot_bad[slot] = slot_arrive[slot] ? agent_bad[Source] : slot_bad_q[slot];
+    end
     assign slot_needs_trk[slot] = IsIo || (slot_req[slot].opcode != REQ_EVICT);
     assign slot_granted[slot] = !IsIo && slot_req[slot].granted;
     assign slot_offered[slot] = offer_valid_q && (offer_slot_q == SlotIdxW'(slot));
@@ -237,7 +246,7 @@ module nhn_ingress
     end
     demand = owed_class;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      if ((slot_valid_q[slot] || slot_arrive[slot]) && slot_needs_trk[slot]) begin
+      if ((slot_valid_q[slot] || slot_arrive[slot]) && slot_needs_trk[slot] && !slot_bad[slot]) begin
         demand[slot_req[slot].qos] = 1'b1;
       end
     end
@@ -296,7 +305,9 @@ module nhn_ingress
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       slot_idle[slot] = slot_valid_q[slot] && !slot_wait_q[slot] && !slot_offered[slot];
-      if (!slot_needs_trk[slot]) begin
+      if (slot_bad[slot]) begin
+        admit = 1'b0;
+      end else if (!slot_needs_trk[slot]) begin
         admit = !slot_bounce_q[slot];
       end else if (slot_granted[slot]) begin
         admit = granted_ok;
@@ -398,6 +409,7 @@ module nhn_ingress
   // RetryAck to a request refused a tracker, or to an Evict that bounced
   slot_mask_t retry_cand;
   logic       retry_fire;
+  logic       retry_owes;
   slot_idx_t  retry_slot;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_retry_cand
@@ -406,9 +418,12 @@ module nhn_ingress
     if (slot >= AgentSlots) begin : g_io
       assign retry_cand[slot] = 1'b0;
     end else begin : g_agent
-      assign retry_cand[slot] = slot_idle[slot] && !slot_granted[slot]
-          && (slot_bounce_q[slot] || (slot_needs_trk[slot] && !class_ok[slot_req_q[slot].qos]))
-          && retry_rsp_room_i[Source];
+      logic refused;
+
+      assign refused = !slot_granted[slot] && (slot_bounce_q[slot] ||
+          (slot_needs_trk[slot] && !class_ok[slot_req_q[slot].qos]));
+      assign retry_cand[slot] = slot_idle[slot] && retry_rsp_room_i[Source] &&
+          (slot_bad_q[slot] || refused);
     end
   end
 
@@ -426,7 +441,9 @@ module nhn_ingress
   always_comb begin
     retry_rsp_o             = '0;
     retry_rsp_o.agent       = agent_t'(slot_req_q[retry_slot].src);
-    retry_rsp_o.flit.opcode = RSPO_RETRY_ACK;
+    retry_rsp_o.flit.opcode = slot_bad_q[retry_slot] ? RSPO_COMP : RSPO_RETRY_ACK;
+    retry_rsp_o.flit.err    = slot_bad_q[retry_slot];
+    retry_rsp_o.flit.grant  = CS_I;
     retry_rsp_o.flit.txn_id = slot_req_q[retry_slot].txn_id;
     retry_rsp_o.flit.qos    = slot_req_q[retry_slot].qos;
     grant_rsp_o             = '0;
@@ -436,6 +453,7 @@ module nhn_ingress
   end
 
   assign retry_rsp_valid_o = retry_fire;
+  assign retry_owes = retry_fire && !slot_bad_q[retry_slot];
   assign grant_rsp_valid_o = grant_fire;
 
   // owed, issued and reserved grants
@@ -447,7 +465,7 @@ module nhn_ingress
       for (int unsigned agent = 0; agent < NumAgents; agent++) begin
         for (int unsigned cls = 0; cls < NumClasses; cls++) begin
           owed_q[agent][cls] <= owed_q[agent][cls]
-              + grant_count_t'(retry_fire && (retry_rsp_o.agent == agent_t'(agent))
+              + grant_count_t'(retry_owes && (retry_rsp_o.agent == agent_t'(agent))
                                && (retry_rsp_o.flit.qos == class_t'(cls)))
               - grant_count_t'(grant_fire && (grant_agent == agent_t'(agent))
                                && (grant_class == class_t'(cls)));
@@ -536,6 +554,18 @@ module nhn_ingress
     if (retry_fire) begin
       slot_valid_d[retry_slot]  = 1'b0;
       slot_bounce_d[retry_slot] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_bad_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        if (slot_arrive[slot]) begin
+          slot_bad_q[slot] <= slot_bad[slot];
+        end
+      end
     end
   end
 
@@ -724,14 +754,14 @@ module nhn_ingress
   `NHN_ASSERT(a_ingress_io_credit, io_free_slots >= io_given_q)
   `NHN_ASSERT(a_ingress_io_source, !io_req_valid_i || (io_req_i.src == src_t'(IoSrc)))
   `NHN_ASSERT_KNOWN(a_ingress_valid_known, new_valid_o)
-  `NHN_ASSERT_NEVER(a_ingress_retry_granted, retry_fire && slot_granted[retry_slot])
+  `NHN_ASSERT_NEVER(a_ingress_retry_granted, retry_owes && slot_granted[retry_slot])
   `NHN_ASSERT_NEVER(a_ingress_retry_no_room,
                     retry_rsp_valid_o && !retry_rsp_room_i[retry_rsp_o.agent])
   `NHN_ASSERT_NEVER(a_ingress_grant_no_room,
                     grant_rsp_valid_o && !grant_rsp_room_i[grant_rsp_o.agent])
   `NHN_ASSERT_NEVER(a_ingress_retry_offered, retry_fire && load_offer && (sel_slot == retry_slot))
   `NHN_ASSERT_NEVER(a_ingress_owed_overflow,
-                    retry_fire && (owed_q[retry_rsp_o.agent][retry_rsp_o.flit.qos] == '1))
+                    retry_owes && (owed_q[retry_rsp_o.agent][retry_rsp_o.flit.qos] == '1))
   `NHN_ASSERT(a_ingress_reserve_held, reserved_total <= count_t'(NumTrackers))
 
   for (genvar cls = 0; cls < NumClasses; cls++) begin : g_reserve_check
