@@ -14,10 +14,10 @@ VLT_WAIVERS := rtl/lint/verilator.vlt
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	-Wno-TIMESCALEMOD --x-assign unique --x-initial unique -O2 -CFLAGS -O1 -j $(JOBS)
 
-.PHONY: help lint elab test model mutants clean
+.PHONY: help lint elab test model mutants synth clean
 
 help:
-	@echo "targets: lint elab test model mutants clean"
+	@echo "targets: lint elab test model mutants synth clean"
 
 lint:
 	@failed=0; \
@@ -57,6 +57,18 @@ model:
 
 mutants:
 	@BUILD_DIR=$(BUILD_DIR) scripts/mutants_run.sh $(MUTANTS_ARGS)
+
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_BUILD ?= large
+SYNTH_WORK := $(abspath $(BUILD_DIR))/synth
+
+# OpenROAD flow synthesis of one build, then the snoop-filter storage counted from its macros
+synth:
+	@$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  NHN_ROOT=$(CURDIR) NHN_BUILD=$(SYNTH_BUILD) WORK_HOME=$(SYNTH_WORK) synth
+	@python3 scripts/synth_report.py $(SYNTH_BUILD) \
+	  $(SYNTH_WORK)/results/asap7/nhn_$(SYNTH_BUILD)/base/1_synth.v \
+	  $(SYNTH_WORK)/reports/asap7/nhn_$(SYNTH_BUILD)/base/synth_stat.txt
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -72,8 +72,9 @@ module nhn_rsp_out
   `NHN_ASSERT(a_rspo_evict_is_comp, !evict_comp_valid_i || (evict_comp_i.flit.opcode == RSPO_COMP))
   `NHN_ASSERT_NEVER(a_rspo_retry_before_init, retry_rsp_valid_i && !init_done_i)
   `NHN_ASSERT_NEVER(a_rspo_grant_before_init, grant_rsp_valid_i && !init_done_i)
-  `NHN_ASSERT(a_rspo_retry_opcode,
-              !retry_rsp_valid_i || (retry_rsp_i.flit.opcode == RSPO_RETRY_ACK))
+  `NHN_ASSERT(
+      a_rspo_retry_opcode,
+      !retry_rsp_valid_i || (retry_rsp_i.flit.opcode == RSPO_RETRY_ACK) || ((retry_rsp_i.flit.opcode == RSPO_COMP) && retry_rsp_i.flit.err))
   `NHN_ASSERT(a_rspo_grant_opcode,
               !grant_rsp_valid_i || (grant_rsp_i.flit.opcode == RSPO_CREDIT_GRANT))
 
