@@ -1,12 +1,13 @@
 Design review
 =============
 
-The architecture was reviewed against the requirements before design work
-started, and again after the first round of fixes. Every finding below was shown
-with a failing case and has been resolved in the architecture and the interface
-specification.
-Tests are named ``<build>/<test>``. Features of a later landing are covered when
-that landing's tests pass.
+The plan was reviewed twice against the requirements before the RTL was written.
+Findings R1 to R12 come from the first review and S1 to S6 from the second. Every
+finding was shown with a failing case and is resolved in the plan and the interface
+specification. Tests are named ``<build>/<test>`` as listed in ``dv/tb/tests.list``.
+A finding on a unit that is not built yet has its rule in the specification and its
+test planned with that unit. The model counterexamples and their tests are listed in
+the model results document.
 
 .. list-table::
    :header-rows: 1
@@ -62,7 +63,7 @@ that landing's tests pass.
      - critical
      - Owed and issued grants count as outstanding. Disconnect keeps granting and
        waits for completion before the sweep.
-     - planned with retry and the register unit, which are not built yet
+     - planned with the register unit (disconnect), which is not built yet
    * - R7
      - An idle agent is disconnected and reconnected and receives its credits
        twice, so its third request overruns the buffer.

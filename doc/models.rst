@@ -113,8 +113,8 @@ tracker.
 Findings
 --------
 
-Each finding below was fixed in the architecture, and each counterexample is
-a test to add.
+Each finding below was fixed in the architecture and the RTL, and each
+counterexample is a directed test in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -128,20 +128,20 @@ a test to add.
      - A pass decides CHAIN at P3 and its predecessor frees before P4 writes the
        link, so the successor waits for a tracker that no longer exists.
      - The pass is woken in its P4 cycle, takes over the pin, and re-enters as WAKE.
-     - ``large/m1_pred_frees_at_chain``
+     - ``large/m1_pred_frees_at_chain``, ``small/m1_pred_frees_at_chain``
    * - M2
      - P0 takes the lowest free tracker for a new request in the cycle P3 takes the
        highest for an eviction, and only one is free.
      - While a pass is in P3, P0 needs one more free tracker than the admission
        rule.
-     - ``large/m2_last_tracker_p0_p3``
+     - ``large/m2_last_tracker_p0_p3``, ``small/m2_last_tracker_p0_p3``
    * - M3
      - A replay decided at P3 misses the free of the tracker it waits for, because
        the free comes before P4 registers it, and the line hangs.
      - A qualifying free between P3 and P4 releases the replay at once.
-     - ``small/m3_replay_free_in_flight``
+     - ``large/m3_replay_free_in_flight``, ``small/m3_replay_free_in_flight``
    * - M4
      - A woken successor re-enters, finds its own successor as the line's chain tail
        and chains behind it. Both wait forever.
      - Re-entries never chain. Only new passes look for a chain tail.
-     - ``large/m4_wake_with_queued_successor``
+     - ``large/m4_wake_with_queued_successor``, ``small/m4_wake_with_queued_successor``
