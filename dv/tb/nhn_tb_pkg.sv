@@ -83,6 +83,12 @@ package nhn_tb_pkg;
   } err_rec_t;
 
   err_rec_t err_log[$];
+
+  // white-box occupancy counters for the throughput reports, until the register unit has
+  // event counters: summed every cycle from the top's tracker counts and pipeline passes
+  longint unsigned stat_trk_busy_sum;
+  longint unsigned stat_trk_evict_sum;
+  longint unsigned stat_pass_sum;
   string err_units[6] = '{"ingress", "trk", "snp", "rsp_in", "data", "mem"};
 
   function automatic string err_text(err_rec_t rec);

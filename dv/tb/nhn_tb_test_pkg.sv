@@ -1138,6 +1138,9 @@ package nhn_tb_test_pkg;
       fills_before = 0;
       foreach (env.agents[a]) fills_before += env.agents[a].fills;
       busy_sum = 0;
+      stat_trk_busy_sum = 0;
+      stat_trk_evict_sum = 0;
+      stat_pass_sum = 0;
       window_start = now;
       for (int unsigned k = 0; k < window; k++) begin
         @(posedge vif.clk);
@@ -1156,6 +1159,12 @@ package nhn_tb_test_pkg;
       end
       $display("RESULT %s_back_invalidation_snoops %0d", name, back_invalidations);
       $display("RESULT %s_requests_outstanding %0.1f", name, real'(busy_sum) / real'(window));
+      $display("RESULT %s_trackers_busy %0.1f of %0d", name,
+               real'(stat_trk_busy_sum) / real'(window), NumTrackers);
+      $display("RESULT %s_eviction_trackers_busy %0.2f", name,
+               real'(stat_trk_evict_sum) / real'(window));
+      $display("RESULT %s_pipeline_passes_per_cycle %0.3f", name,
+               real'(stat_pass_sum) / real'(window));
       if (mem_fixed_slips != 0) $display("RESULT %s_memory_slips %0d", name, mem_fixed_slips);
       report_target(name, rate, limit, 0);
       finish_traffic();

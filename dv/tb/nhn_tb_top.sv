@@ -218,6 +218,15 @@ module nhn_tb_top;
   );
 
   // error reports are peeked inside the home, because the register unit is not built yet
+  // occupancy sampled white-box from the top's internal counts
+  always @(posedge clk) begin
+    if (rst_n) begin
+      stat_trk_busy_sum += longint'(NumTrackers) - longint'(u_dut.trk_free_count);
+      stat_trk_evict_sum += longint'(u_dut.trk_evict_count);
+      stat_pass_sum += longint'(u_dut.pipe_pass);
+    end
+  end
+
   nhn_tb_err_monitor u_err_monitor (
       .clk_i   (clk),
       .rst_ni  (rst_n),
