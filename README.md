@@ -1,0 +1,139 @@
+# Nenagh-HN
+
+Nenagh-HN is the directory home node of a coherent cluster of caching agents. It
+keeps an inclusive snoop filter of every line held in the agents' private caches,
+orders the requests to each line, snoops the agents that may hold it, moves data
+between agents and memory, and writes dirty data back over an AXI4 manager port.
+Two builds are shipped: the large build for 16 agents with 512 KiB caches and the
+small build for 4 agents with 256 KiB caches. A third, formal build of 2 agents exists
+for the proofs only.
+
+```
+  agents 0..N-1 (REQ, SNP, RSP_IN, RSP_OUT, DAT_IN, DAT_OUT, credit flow control)
+     |  REQ              ^ SNP          | RSP_IN     ^ RSP_OUT      | DAT_IN  ^ DAT_OUT
+     v                   |              v            |              v         |
+ +---------+      +-------------+  +--------+  +---------+     +--------------------+
+ | ingress |----->| request     |->| snoop  |  | rsp_out |<-+  | data path          |
+ | classes |      | pipeline    |  | issue/ |  +---------+  |  | forwarding, R cut- |
+ | aging   |      | P0..P4      |  | collect|<-| rsp_in  |  |  | through, data      |
+ +---------+      | hazards     |  +--------+  +---------+  |  | buffers            |
+                  |  +-------+  |      |           |        |  +--------------------+
+                  |  | SF    |  |      v           v        |     |  ^        ^  |
+                  |  | array |  |  +------------------------+--+  |  |        |  |
+                  |  | banks |  |->| trackers (64 / 16)        |<-+  |        |  |
+                  |  +-------+  |  | chaining, evictions,      |-----+        |  |
+                  +-------------+  | completion                |              |  |
+                         |         +---------------------------+              |  |
+                         v                   |                                |  v
+                  +----------------------------------------------------------------+
+                  | memory port: AR, write tracking, AW/W, B, read-after-write     |
+                  +----------------------------------------------------------------+
+                                      AXI4 manager (256-bit, 44-bit address, 6-bit ID)
+```
+
+## Features
+
+- Inclusive snoop filter of 16 ways x 8192 sets (large) or 8 ways x 2048 sets (small) in
+  2048 x 39 single-port macros, 39 bits per tracked line, with a tree pseudo-LRU in
+  spare bits and a posted write buffer per bank.
+- Sharer field of two pointers or a pair vector (large), exact vector (small).
+- One request per cycle through a five-stage pipeline with a same-set interlock and a
+  hazard check against every live tracker; requests to a busy line are chained in
+  arrival order, never retried.
+- 64 or 16 transaction trackers covering ReadShared, ReadUnique, CleanUnique,
+  MakeUnique, WriteBackFull, WriteCleanFull, Evict, CleanShared, CleanInvalid and
+  MakeInvalid, with CompAck before the line unblocks.
+- Back-invalidation with a victim choice that skips lines with a live tracker and
+  prefers pointer-mode entries, and an eviction reserve counted with live evictions.
+- Direct cache-to-cache transfer from an owner in M, O or E, falling back to memory
+  when the owner answers with a miss.
+- Four QoS classes with round robin, aging and class reservations that bind only under
+  demand. A request that cannot take a tracker gets RetryAck, and its retry is granted
+  later by CreditGrant, so no requester spins.
+- Protocol-error detection at every input channel (undefined opcode, misaligned
+  atomic, flit without credit, response or data naming an idle tracker or an agent not
+  snooped, unexpected CompAck, memory read and write errors). A bad request gets an
+  error completion and changes no state; a bad response or data flit is dropped.
+- AXI4 memory port with read-after-write and write-after-write ordering by line and a
+  write-tracking table of 64 or 16 entries.
+
+Not built yet: far atomics (an atomic request invalidates the other copies but is not
+answered), the AXI4 I/O-coherent port (held idle: it accepts nothing), the APB registers
+with the error log, counters and interrupt (every APB access completes at once with
+PSLVERR and the interrupt stays low), and agent connect and disconnect (every agent is
+connected from reset).
+
+## Documents
+
+| document | contents |
+|---|---|
+| doc/interface.rst | ports, flits, credits, protocol, ordering, errors, reset (the specification) |
+| doc/architecture.rst | units, pipeline, storage and budgets |
+| doc/design_review.rst | review findings, fixes and the tests that cover them |
+| doc/models.rst | protocol and pipeline model results |
+
+## Running
+
+| command | what it does |
+|---|---|
+| `make lint` | Verilator -Wall and slang on the large, small and formal builds |
+| `make test` | unit and top-level tests of both builds, prints the measured targets |
+| `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net |
+| `make mutants` | the mutation table in dv/mutants.tsv |
+| `make model` | the rumur protocol and pipeline models (not part of CI) |
+| `make synth` | OpenROAD flow synthesis of the large build (`SYNTH_BUILD=small` for the other) on ASAP7, with the SF storage counted from the netlist's macros (not part of CI) |
+
+The test command is `make test`; `.ci/run` runs lint, elab, the CI mutants and test.
+Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, rumur 2025.02 (`make model` only, `apt-get install rumur`), and the OpenROAD flow scripts for `make synth`.
+
+## Measured results
+
+Every figure below is printed by `make test` as a `TARGET` or `RESULT` line and was
+measured with the fixed-latency memory (first R beat 120 cycles after AR, no
+backpressure). Streaming figures are lines per cycle over a 3,000-cycle window,
+with all agents in class 0 (c1) or spread over four classes (c4), sequential (seq) or
+random (rand) addresses, from empty caches or with the caches and SF full so that every
+miss back-invalidates and every fill sends an Evict.
+
+| figure | large | small | requirement |
+|---|---|---|---|
+| SF storage, bits per tracked line (configuration) | 39.00 | 39.00 | at most 40 |
+| latency, acceptance to AR for a filter miss | 5 cycles | 5 cycles | at most 6 |
+| latency, acceptance to SNP for a filter hit | 5 cycles | 5 cycles | at most 6 |
+| streaming ReadShared, empty caches (all four variants) | 0.462 | 0.115 | 0.45 / 0.11 |
+| streaming ReadShared, SF full, seq c1 | 0.457 | 0.111 | 0.45 / 0.11 |
+| streaming ReadShared, SF full, seq c4 | 0.456 | 0.110 | 0.45 / 0.11 |
+| streaming ReadShared, SF full, rand c1 | 0.456 | 0.113 | 0.45 / 0.11 |
+| streaming ReadShared, SF full, rand c4 | 0.457 | 0.114 | 0.45 / 0.11 |
+| write-back streaming (no requirement) | 0.388, 64 writes in flight | 0.120, 16 in flight | |
+
+With the SF full the small build keeps 15.0 of its 16 trackers busy, 0.45 of them
+evicting, at 0.17 pipeline passes per cycle; the small build's SF-full figures have
+almost no margin. `make mutants` ran all 30 rows of dv/mutants.tsv: 27 killed, 2 waived
+as equivalent (reasons in the table) and 1 survived (below). `make model` passes both
+models (results in doc/models.rst). `make lint` and `make elab` pass on the large, small
+and formal builds and the two shipped builds respectively.
+
+## Known issues
+
+Each line names what fails or is missing and why.
+
+- Mutant M14 (`nhn_trackers`, the way pin a successor takes over when its predecessor
+  frees in the cycle the successor chains) survives every test: only a chain behind an
+  eviction tracker that frees in that cycle, followed by a victim choice in the same set
+  within a few cycles, can tell it apart. A directed test for it is still to be written.
+- Far atomics, the I/O-coherent port, the register unit and agent connect and
+  disconnect are not built. Their rules are in doc/interface.rst and their review cases
+  (R3, R5 for atomics, R6 to R8, S2, S4, S5) have planned tests only.
+- The error reports are checked white-box by the testbench, because the register unit
+  that logs them is not built. Each unit reports at most one error per cycle, so
+  simultaneous errors from several agents are not all reported.
+- Timing at 450 MHz and area are not measured: `make synth` and the place-and-route
+  flow were not run to completion for this landing. Paths that look long (64-wide
+  round-robin arbiters in the snoop unit, the P3 decision, grant selection in the
+  ingress) are unverified.
+- The SymbiYosys proofs, coverage collection and the gate-level check are not written
+  yet; CI runs lint, test, elab and the mutants.
+- nhn_ingress holds about 630 lines of logic, past the 600-line split guideline.
+- The protocol model is cut down to finish within five minutes (doc/models.rst lists
+  what it leaves out).
