@@ -109,8 +109,9 @@ miss back-invalidates and every fill sends an Evict.
 
 With the SF full the small build keeps 15.0 of its 16 trackers busy, 0.45 of them
 evicting, at 0.17 pipeline passes per cycle; the small build's SF-full figures have
-almost no margin. `make mutants` ran all 30 rows of dv/mutants.tsv: 27 killed, 2 waived
-as equivalent (reasons in the table) and 1 survived (below). `make model` passes both
+almost no margin. Of the 30 rows of dv/mutants.tsv, 27 are killed by their named tests and run in CI
+(`make mutants MUTANTS_ARGS=--ci`), 2 are waived as equivalent with the reason in the
+table, and 1 (M14) survived every large-build top-level test it was run against. `make model` passes both
 models (results in doc/models.rst). `make lint` and `make elab` pass on the large, small
 and formal builds and the two shipped builds respectively.
 
