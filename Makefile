@@ -58,12 +58,12 @@ model:
 mutants:
 	@BUILD_DIR=$(BUILD_DIR) scripts/mutants_run.sh $(MUTANTS_ARGS)
 
-FLOW_HOME ?= /opt/orfs/flow
 SYNTH_BUILD ?= large
 SYNTH_WORK := $(abspath $(BUILD_DIR))/synth
 
 # OpenROAD flow synthesis of one build, then the snoop-filter storage counted from its macros
 synth:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
 	@$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  NHN_ROOT=$(CURDIR) NHN_BUILD=$(SYNTH_BUILD) WORK_HOME=$(SYNTH_WORK) synth
 	@python3 scripts/synth_report.py $(SYNTH_BUILD) \
