@@ -48,9 +48,9 @@ module nhn_write_track
   wt_mask_t         blocked_q;
   wt_mask_t         tail_q;
   wt_mask_t         succ_valid_q;
-  wt_t              succ_q       [NumWriteTrack];
-  line_t            line_q       [NumWriteTrack];
-  dbuf_t            dbuf_q       [NumWriteTrack];
+  wt_t              succ_q          [NumWriteTrack];
+  line_t            line_q          [NumWriteTrack];
+  dbuf_t            dbuf_q          [NumWriteTrack];
   logic     [WtW:0] count_q;
 
   // allocation
@@ -67,6 +67,7 @@ module nhn_write_track
   wt_mask_t         wr_match;
   wt_t              wr_pred;
   logic             wr_after;
+  wt_mask_t         lookup_line_hit;
   wt_mask_t         lookup_match;
   wt_t              lookup_tail;
 
@@ -109,9 +110,11 @@ module nhn_write_track
   for (genvar entry = 0; entry < NumWriteTrack; entry++) begin : g_match
     assign wr_match[entry] = valid_q[entry] && tail_q[entry] && !free_mask[entry] &&
         (line_q[entry] == wr_i.line);
-    assign lookup_match[entry] = valid_q[entry] && tail_q[entry] && !free_mask[entry] &&
+    assign lookup_line_hit[entry] = valid_q[entry] && tail_q[entry] &&
         (line_q[entry] == lookup_line_i);
   end
+
+  assign lookup_match = lookup_line_hit & ~free_mask;
 
   always_comb begin
     wr_pred = '0;
@@ -126,14 +129,7 @@ module nhn_write_track
 
   // A read must not issue in the cycle its line's write takes B, because the memory may
   // still order the read first. The entry is gone next cycle, so the read waits one cycle.
-  always_comb begin
-    lookup_freeing_o = 1'b0;
-    for (int entry = 0; entry < NumWriteTrack; entry++) begin
-      if (free_mask[entry] && tail_q[entry] && (line_q[entry] == lookup_line_i)) begin
-        lookup_freeing_o = 1'b1;
-      end
-    end
-  end
+  assign lookup_freeing_o = ((lookup_line_hit & free_mask) != '0);
 
   // a write taken in this cycle is younger than every tracked one
   always_comb begin
