@@ -76,6 +76,8 @@ package nhn_pkg;
   typedef logic [NumTrackers-1:0] trk_mask_t;
   typedef logic [SfWays-1:0] way_mask_t;
   typedef logic [BeatW-1:0] beat_t;
+  typedef logic [BeatW/8-1:0] beat_strb_t;
+  typedef logic [SlotW-1:0] slot_t;
 
   // request opcodes; the I/O line operations enter only from the I/O port
   typedef enum logic [4:0] {
@@ -351,6 +353,20 @@ package nhn_pkg;
     dbuf_t   dbuf;
     logic    mem_to_buf;
   } trk_route_t;
+
+  // home to I/O port: read data of a line operation, beat 0 first
+  typedef struct packed {
+    slot_t slot;
+    logic  beat;
+    logic  err;
+    beat_t data;
+  } io_rdata_t;
+
+  // home to I/O port: a write line operation holds its memory B, or its write was suppressed
+  typedef struct packed {
+    slot_t slot;
+    logic  err;
+  } io_wdone_t;
 
   // protocol and memory errors, logged by the control unit
   typedef enum logic [3:0] {
