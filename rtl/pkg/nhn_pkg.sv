@@ -389,6 +389,9 @@ package nhn_pkg;
     addr_t     addr;
   } err_t;
 
+  // errors found by one unit in one cycle, so the log can count every one
+  typedef logic [SrcW:0] err_num_t;
+
   localparam logic [31:0] SetMask = SfSets - 1;
   localparam logic [31:0] BankMask = SfBanks - 1;
 
