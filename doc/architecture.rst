@@ -40,15 +40,24 @@ Units
    * - ``nhn_mem_port``
      - AR and AW issue, write-tracking table, read-after-write and
        write-after-write holds, B handling
-   * - I/O port, atomic unit, register unit
+   * - ``nhn_ctrl``
+     - APB registers (``nhn_regs``), error log and interrupt (``nhn_err_log``),
+       connect and disconnect with the SF sweep (``nhn_connect``)
+   * - I/O port, atomic unit
      - Later landings
 
 Request pipeline
 ----------------
 
-One pass enters per cycle. P0 picks, in priority order, an SF walk operation, a
-tracker re-entry (woken successor or replay) and a new request from the
-ingress. A new request that needs a tracker takes the lowest free index at P0.
+One pass enters per cycle. P0 picks, in priority order, a tracker re-entry (woken
+successor or replay) and a new request from the ingress. A new request that needs a
+tracker takes the lowest free index at P0. A disconnect sweep pass takes P0 when
+neither asks for it, or first once it has waited three cycles, so a sweep of 8192
+sets ends within about 33,000 cycles under full traffic and takes at most a quarter
+of the passes meanwhile. A sweep pass obeys the same-set interlock, reads its set at
+P0 like any pass, and at P3 ``nhn_sf_sweep`` removes the disconnecting agents from
+every way, so it is written at P4 with the tree bits unchanged. It takes no tracker
+and acts on nothing else.
 
 .. list-table::
    :header-rows: 1
@@ -220,6 +229,30 @@ ways, 7 for 8), so every SF change is a read-modify-write of the whole set.
 Both builds stay below the limit of 40 bits per line. The cached capacity they
 track is 16 x 512 KiB = 8 MiB and 4 x 256 KiB = 1 MiB, exactly one entry per
 cached line.
+
+Control unit
+------------
+
+``nhn_regs`` decodes an APB transfer in its setup cycle and answers from registers
+in the access cycle, so PREADY, PRDATA and PSLVERR leave the block from flops. Every
+unit that checks flits reports its first error of a cycle with ``err_valid_o`` and
+``err_o`` and the number it found with ``err_num_o``. ``nhn_err_log`` registers the
+first report by unit order and the sum, and updates the log, the saturating count
+and the pending interrupt in the next cycle, which keeps the six-input sum and the
+16-bit count in separate cycles.
+
+``nhn_connect`` keeps one link state per agent and one sweep engine. A link leaves
+``UP`` when its ``CONNECT_CTRL`` bit clears, which closes the agent's requests
+without a grant in the ingress. It waits in ``REFUSE`` until the registered activity
+of the agent is clear (no tracker whose source is the agent, no REQ slot or grant in
+the ingress, no snoop response owed) and then in ``READY`` for the engine. The engine
+takes every ready agent as one batch, issues one sweep pass per set, and then drops
+the batch from the snoop target mask. It keeps a copy of the trackers live at that
+moment and waits until those have freed and the batch owes no snoop response, which
+covers data that an agent sends after its snoop response. It then closes the
+batch's ports, which clears every credit counter for them. The pair-vector rule uses
+the batch and the agents already disconnected, both read live, so an agent that
+connects during a sweep keeps its pair bits from then on.
 
 Budgets
 -------

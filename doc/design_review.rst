@@ -63,13 +63,15 @@ the model results document.
      - critical
      - Owed and issued grants count as outstanding. Disconnect keeps granting and
        waits for completion before the sweep.
-     - planned with the register unit (disconnect), which is not built yet
+     - ``large/ctrl/connect``, ``small/ctrl/connect`` (no sweep while the agent holds a
+       request, grant, transaction or owed snoop response); the top-level test with a
+       retried WriteBackFull is planned
    * - R7
      - An idle agent is disconnected and reconnected and receives its credits
        twice, so its third request overruns the buffer.
      - critical
      - Disconnect ends with every credit counter at zero on both sides.
-     - planned with the register unit, which is not built yet
+     - the top-level connect, disconnect and reconnect test under full credit is planned
    * - R8
      - A partial I/O write to an uncached line gets an R error, the merged line is
        written and B returns OKAY.
@@ -132,7 +134,9 @@ the model results document.
      - critical
      - The agent leaves the snoop target sets and its pending snoops drain before
        its credits are cleared.
-     - planned with the register unit, which is not built yet
+     - ``large/ctrl/connect``, ``small/ctrl/connect`` (ports stay open while a snoop is
+       owed or a transaction live at the mask is unfinished); the top-level test is
+       planned
    * - S5
      - Two same-ID I/O writes to one line are reordered by a retry or by class
        selection, and the older data wins.

@@ -849,10 +849,14 @@ be outstanding.
 Registers
 ---------
 
-The register unit is built in a later landing. Until then every APB access
-completes at once with PSLVERR set and ``irq_o`` is low. Registers are 32 bits,
-word aligned. Unused bits read as zero and ignore writes. An access to an offset
-not listed completes with PSLVERR.
+The registers sit on the APB port in the ``clk_i`` domain. Every transfer takes its
+setup cycle and one access cycle, in which ``pready`` is high, so no wait state is
+inserted. A write takes effect at the end of its setup cycle, ``pstrb`` selects the
+bytes written, and read data is sampled in the setup cycle. The first transfer may
+start in the first cycle after reset. Registers are 32 bits and word aligned. Unused
+bits read as zero and ignore writes. An access to an offset not listed, including one
+that is not word aligned, completes with PSLVERR and changes nothing. A write to a
+read-only register is ignored and completes without PSLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -873,6 +877,11 @@ not listed completes with PSLVERR.
      - RO
      - build constant
      - [15:0] sets, [23:16] ways, [24] pair vector
+   * - 0x008
+     - ``HOME_STATUS``
+     - RO
+     - 0
+     - [0] the SF initialization walk has ended, [1] a disconnect sweep is in progress
    * - 0x010
      - ``CONNECT_CTRL``
      - RW
@@ -902,7 +911,7 @@ not listed completes with PSLVERR.
      - ``ERR_STATUS``
      - RW1C
      - 0
-     - [0] valid, [7:4] kind (``err_kind_e``), [12:8] source (agent, or ``NumAgents`` for the I/O port)
+     - [0] valid, [1] multiple, [7:4] kind (``err_kind_e``), [12:8] source (agent, or ``NumAgents`` for the I/O port)
    * - 0x034
      - ``ERR_ADDR_LO``
      - RO
@@ -930,10 +939,18 @@ not listed completes with PSLVERR.
      - [0] error interrupt pending
 
 A write to ``CLASS_RESERVE`` whose four fields plus the eviction reserve are not
-below the tracker count completes with PSLVERR and leaves the register
-unchanged. ``ERR_STATUS`` logs the first error while ``valid`` is clear. Writing
-1 to bit 0 clears it and arms the log again. ``irq_o`` is high while
-``IRQ_STATUS[0]`` and ``IRQ_ENABLE[0]`` are both set.
+below the tracker count completes with PSLVERR and leaves the register unchanged. The
+check applies to the value after the byte strobes are merged. ``CLASS_RESERVE`` and
+``AGING_THRESHOLD`` take effect in the ingress in the cycle after the write.
+
+``ERR_STATUS`` logs the first error while ``valid`` is clear. ``multiple`` is set
+once a second error has been counted since the log was last armed, including two
+counted in one cycle. Writing 1 to bit 0 clears the whole log, including
+``ERR_ADDR_LO`` and ``ERR_ADDR_HI``, and arms it again. A write to ``ERR_COUNT`` with any byte strobe set clears it. Writing 1
+to ``IRQ_STATUS[0]`` clears it. An error counted in the cycle of any of these writes
+is kept: it is logged, counted from zero, or sets ``IRQ_STATUS[0]`` again.
+``irq_o`` is high while ``IRQ_STATUS[0]`` and ``IRQ_ENABLE[0]`` are both set, with
+no further delay.
 
 Errors
 ------
@@ -966,8 +983,8 @@ Errors
      - CompAck that no transaction expects
      - flit dropped
    * - 8 ``ERR_DISCONNECTED``
-     - request without a grant from a disconnected or disconnecting agent
-     - error completion, no state change
+     - request without a grant from a disconnecting agent, or any flit from a disconnected agent
+     - error completion for the request, no state change, and a flit from a disconnected agent is dropped
    * - 9 ``ERR_MEM_WRITE``
      - B response not OKAY
      - logged only
@@ -975,30 +992,65 @@ Errors
      - R response not OKAY
      - error returned to the requester in CompData, and in an atomic or merge the write is suppressed
 
-Every error increments ``ERR_COUNT``, is logged if the log is free, and sets
-``IRQ_STATUS[0]``.
+Every error increments ``ERR_COUNT``, sets ``IRQ_STATUS[0]``, and is logged if the
+log is armed. Each unit that checks flits counts every error it finds in a cycle,
+so errors of several agents in one cycle are all counted. An error reaches
+``ERR_COUNT`` and ``IRQ_STATUS`` 3 cycles after the cycle in which it is found.
+Errors that depend on a transaction (``ERR_IDLE_TRK``, ``ERR_NOT_SNOOPED``,
+``ERR_BAD_ACK``) are found when the flit leaves its input buffer, and the others
+when the flit is at the port or the AXI response is taken.
+
+The logged source is the agent that sent the flit, the requester for
+``ERR_MEM_READ`` (``NumAgents`` for the I/O port), and 0 for ``ERR_MEM_WRITE``. The
+logged address is the request's address for an error on REQ, the line of the named
+tracker for ``ERR_NOT_SNOOPED``, for ``ERR_BAD_ACK`` (the line it held last, if it is
+idle) and for the memory errors, and 0 for every other error.
+
+When several errors are found in one cycle, the log takes the first in this order:
+REQ (ingress), RSP_IN, snoop responses, CompAck and memory read errors, DAT_IN, and
+memory write errors. Within one of these, the lowest agent comes first. A DAT_IN
+error of an agent that already has one waiting to be reported is counted but
+reaches the log only if the log is still armed when its turn comes, so the log then
+holds the earliest reported rather than the earliest found.
 
 Connect and disconnect
 ----------------------
 
 After reset every agent is connected. Setting an agent's bit in ``CONNECT_CTRL``
-connects it: the home starts returning its REQ, RSP_IN and DAT_IN credits from
-zero, one per cycle, and sets ``CONNECT_STATUS``. Software quiesces and flushes
-an agent before it clears the bit. Disconnect then proceeds in this order:
+connects a disconnected agent: in the next cycle ``CONNECT_STATUS`` is set, the home
+starts returning its REQ, RSP_IN and DAT_IN credits from zero, one per cycle, and
+counts its SNP, RSP_OUT and DAT_OUT credits from zero. Software quiesces and flushes
+an agent before it clears the bit. Disconnect then proceeds in this order, and
+``CONNECT_BUSY`` is set from the write until the last step:
 
-#. Requests from the agent that hold no grant receive an error completion. A
-   grant that is owed or issued counts as an outstanding transaction, so grants
-   are still issued and honoured.
-#. The home waits until every transaction of the agent has completed and every
-   snoop response it owes has arrived.
-#. The SF is swept and the agent is removed from pointer and exact-vector
-   entries. Pair-vector bits are left as they are.
-#. The agent is removed from the target set of every new snoop, and the home
-   waits until no snoop to it is pending or unanswered.
+#. Requests from the agent that hold no grant receive an error completion and are
+   logged as ``ERR_DISCONNECTED``. A grant that is owed or issued counts as an
+   outstanding transaction, so grants are still issued and honoured.
+#. The home waits until the agent has no request in its REQ buffer, no grant owed or
+   issued, no live transaction and no snoop response owed.
+#. The SF is swept. One sweep pass per set enters the request pipeline between
+   other passes, so traffic continues, and it rewrites every way of the set. The
+   agent is removed from pointer and exact-vector entries, and an entry left without
+   a holder becomes I. A pointer entry that loses ``ptr0`` becomes S with the other
+   pointer as its single holder. A pair-vector bit is cleared only when neither agent
+   of its pair is connected, and is kept while the partner is connected. Agents that
+   end step 2 together share one sweep, and an agent that ends it during a sweep
+   waits for the next.
+#. The agent is removed from the target set of every new snoop. The home waits
+   until no snoop to it is pending or unanswered and every transaction that was live
+   when it was removed has completed, so no data from the agent is still due.
 #. Every credit counter the home keeps for the agent is cleared, and
    ``CONNECT_STATUS`` and ``CONNECT_BUSY`` are cleared.
 
-A disconnected agent holds no credit on either side. It must clear its own
-counters when it is disconnected, so a later connect starts both sides from
-zero. Messages from a disconnected agent are dropped and logged as
-``ERR_DISCONNECTED``.
+The agent must answer snoops until step 4, which a flushed agent does with a miss.
+``HOME_STATUS[1]`` is set while a sweep is in progress. A sweep pass waits at most
+three cycles for other passes before it takes the pipeline, so a sweep takes between
+one and about four cycles per SF set (8192 or 2048 sets), and it passes no set that
+an older pass is still changing.
+
+A disconnected agent holds no credit on either side. It must clear its own counters
+when it is disconnected, so a later connect starts both sides from zero and offers
+each credit once. A connect requested while a disconnect is in progress starts once
+the disconnect has completed. Any flit from a disconnected agent is dropped and
+logged as ``ERR_DISCONNECTED``, and credit pulses from it are ignored. A reset during
+a sweep leaves every agent connected and the SF invalid, as any reset does.

@@ -1,11 +1,13 @@
 rtl/pkg/nhn_pkg.sv
 rtl/pkg/nhn_trk_pkg.sv
+rtl/pkg/nhn_ctrl_pkg.sv
 rtl/ram/nhn_ram_sp.sv
 rtl/ram/nhn_ram_2p.sv
 rtl/core/nhn_rr_arb.sv
 rtl/core/nhn_fifo.sv
 rtl/core/nhn_ingress.sv
 rtl/core/nhn_sf_decide.sv
+rtl/core/nhn_sf_sweep.sv
 rtl/core/nhn_sf_bank.sv
 rtl/core/nhn_sf_array.sv
 rtl/core/nhn_pipe_hazard.sv
@@ -23,4 +25,8 @@ rtl/core/nhn_data_buf.sv
 rtl/core/nhn_data_path.sv
 rtl/core/nhn_write_track.sv
 rtl/core/nhn_mem_port.sv
+rtl/core/nhn_regs.sv
+rtl/core/nhn_err_log.sv
+rtl/core/nhn_connect.sv
+rtl/core/nhn_ctrl.sv
 rtl/top/nhn_top.sv

@@ -50,7 +50,8 @@ module nhn_data_path
     output logic        [        DbufW:0] dbuf_count_o,
     // protocol errors found here
     output logic                          err_valid_o,
-    output err_t                          err_o
+    output err_t                          err_o,
+    output err_num_t                      err_num_o
 );
 
   // DAT_IN ports
@@ -437,6 +438,20 @@ module nhn_data_path
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
+
+  // counted when found, although a DAT_IN error may be reported some cycles later
+  err_num_t err_num_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_num_q <= '0;
+    end else begin
+      err_num_q <= err_num_t'($countones(in_err_valid)) +
+          err_num_t'(buf_valid_q && (buf_drop_q || buf_bad));
+    end
+  end
+
+  assign err_num_o = err_num_q;
 
   if (TrkW < AxiIdW) begin : g_rid_high
     logic unused_rid_high;

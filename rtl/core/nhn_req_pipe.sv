@@ -15,6 +15,12 @@ module nhn_req_pipe
     input  logic        [   ReqSlotW-1:0] new_slot_i,
     input  logic                          new_needs_trk_i,
     output logic                          new_ready_o,
+    // sweep passes from the control unit
+    input  logic                          walk_valid_i,
+    input  set_t                          walk_set_i,
+    input  agent_mask_t                   walk_remove_i,
+    input  agent_mask_t                   walk_absent_i,
+    output logic                          walk_ready_o,
     // tracker re-entries
     input  logic                          reent_valid_i,
     input  trk_t                          reent_trk_i,
@@ -73,8 +79,13 @@ module nhn_req_pipe
   // P0
   set_t                                   reent_set;
   set_t                                   new_set;
-  set_t          [     1:0]               probe_set;
-  logic          [     1:0]               probe_busy;
+  set_t          [     2:0]               probe_set;
+  logic          [     2:0]               probe_busy;
+  logic                                   walk_block;
+  logic                                   walk_turn;
+  logic                                   walk_go;
+  logic          [     1:0]               walk_wait_q;
+  req_t                                   walk_req;
   logic                                   reent_block;
   logic                                   new_block;
   logic                                   reent_go;
@@ -102,6 +113,8 @@ module nhn_req_pipe
   logic                                   p3_take;
   act_e                                   p3_act;
   logic                                   p3_sf_write;
+  logic                                   p3_walk;
+  sf_set_words_t                          sweep_words;
   pipe_act_t                              p3_decision;
 
   act_e                                   decide_act;
@@ -142,8 +155,8 @@ module nhn_req_pipe
     return op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
   endfunction
 
-  function automatic logic may_take(logic valid, logic has_trk, req_op_e op);
-    return valid && (!has_trk || may_allocate(op));
+  function automatic logic may_take(logic valid, pipe_kind_e kind, logic has_trk, req_op_e op);
+    return valid && (kind != PIPE_WALK) && (!has_trk || may_allocate(op));
   endfunction
 
   for (genvar stage = 1; stage <= Stages; stage++) begin : g_stage_set
@@ -166,9 +179,11 @@ module nhn_req_pipe
   assign new_set = line_set(addr_line(new_req_i.addr));
   assign probe_set[0] = reent_set;
   assign probe_set[1] = new_set;
+  assign probe_set[2] = walk_set_i;
 
   assign reent_block = probe_busy[0] || set_in_flight(reent_set, stage_valid_q, stage_set);
   assign new_block = probe_busy[1] || set_in_flight(new_set, stage_valid_q, stage_set);
+  assign walk_block = probe_busy[2] || set_in_flight(walk_set_i, stage_valid_q, stage_set);
 
   // tracker choice: P0 takes the lowest free index and P3 the highest
   assign p4_take_mask = (stage_valid_q[Stages] && p4_take_q) ? trk_mask_t'(1) << p4_take_trk_q : '0;
@@ -218,7 +233,12 @@ module nhn_req_pipe
   always_comb begin
     claim_count = (TrkW + 2)'(replay_wait_q != '0) + (TrkW + 2)'(may_allocate(new_req_i.opcode));
     for (int stage = 1; stage < Stages; stage++) begin
-      if (may_take(stage_valid_q[stage], stage_has_trk_q[stage], stage_req_q[stage].opcode)) begin
+      if (may_take(
+              stage_valid_q[stage],
+              stage_kind_q[stage],
+              stage_has_trk_q[stage],
+              stage_req_q[stage].opcode
+          )) begin
         claim_count = claim_count + (TrkW + 2)'(1);
       end
     end
@@ -227,13 +247,35 @@ module nhn_req_pipe
 
   // the last free tracker stays with a P3 pass that may need it
   assign alloc_ok = free_any && (spare_count > claim_count) && !(free_single && may_take(
-      stage_valid_q[3], stage_has_trk_q[3], stage_req_q[3].opcode
+      stage_valid_q[3], stage_kind_q[3], stage_has_trk_q[3], stage_req_q[3].opcode
   ));
 
+  // A sweep pass takes P0 when nothing else asks for it, and otherwise after it has waited
+  // three cycles, so a sweep ends under any traffic and costs traffic at most a quarter of P0.
+  assign walk_turn = (walk_wait_q == '1) || !(reent_valid_i || new_valid_i);
+  assign walk_ready_o = !walk_block && walk_turn;
+  assign walk_go = walk_valid_i && walk_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_wait_q <= '0;
+    end else if (walk_go || !walk_valid_i) begin
+      walk_wait_q <= '0;
+    end else if (walk_wait_q != '1) begin
+      walk_wait_q <= walk_wait_q + 2'd1;
+    end
+  end
+
+  always_comb begin
+    walk_req        = '0;
+    walk_req.opcode = REQ_EVICT;
+    walk_req.addr   = addr_t'(walk_set_i) << LineOffW;
+  end
+
   // P0 arbitration
-  assign reent_ready_o = !reent_block;
-  assign reent_go = reent_valid_i && !reent_block;
-  assign new_ready_o = !new_block && !reent_go && (!new_needs_trk_i || alloc_ok);
+  assign reent_ready_o = !reent_block && !walk_go;
+  assign reent_go = reent_valid_i && reent_ready_o;
+  assign new_ready_o = !new_block && !reent_go && !walk_go && (!new_needs_trk_i || alloc_ok);
   assign new_go = new_valid_i && new_ready_o;
 
   assign alloc_valid_o = new_go && new_needs_trk_i;
@@ -249,8 +291,14 @@ module nhn_req_pipe
       stage_trk_q     <= '0;
       stage_slot_q    <= '0;
     end else begin
-      stage_valid_q[1] <= reent_go || new_go;
-      if (reent_go) begin
+      stage_valid_q[1] <= walk_go || reent_go || new_go;
+      if (walk_go) begin
+        stage_kind_q[1]    <= PIPE_WALK;
+        stage_req_q[1]     <= walk_req;
+        stage_has_trk_q[1] <= 1'b0;
+        stage_trk_q[1]     <= '0;
+        stage_slot_q[1]    <= '0;
+      end else if (reent_go) begin
         stage_kind_q[1]    <= reent_kind_i;
         stage_req_q[1]     <= reent_req_i;
         stage_has_trk_q[1] <= 1'b1;
@@ -276,7 +324,7 @@ module nhn_req_pipe
 
   // snoop filter array
   nhn_sf_array #(
-      .NumProbes(2),
+      .NumProbes(3),
       .WbufDepth(WbufDepth)
   ) u_sf_array (
       .clk_i       (clk_i),
@@ -368,6 +416,19 @@ module nhn_req_pipe
       (p3_chain ? p3_trackerless : (decide_evict_valid && (decide_act == ACT_EXECUTE)));
   assign p3_sf_write = !p3_chain && decide_sf_write;
 
+  // sweep pass: the set is written back with the batch removed
+  assign p3_walk = (stage_kind_q[3] == PIPE_WALK);
+
+  nhn_sf_sweep u_sweep (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (stage_valid_q[3] && p3_walk),
+      .words_i (p3_words_q),
+      .remove_i(walk_remove_i),
+      .absent_i(walk_absent_i),
+      .words_o (sweep_words)
+  );
+
   always_comb begin
     p3_decision         = '0;
     p3_decision.kind    = stage_kind_q[3];
@@ -405,7 +466,7 @@ module nhn_req_pipe
       p4_take_trk_q <= '0;
     end else begin
       p4_act_q      <= p3_decision;
-      p4_sf_write_q <= stage_valid_q[3] && p3_sf_write;
+      p4_sf_write_q <= stage_valid_q[3] && (p3_walk || p3_sf_write);
       p4_take_q     <= p3_take;
       p4_take_trk_q <= free_high_idx;
     end
@@ -413,13 +474,14 @@ module nhn_req_pipe
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_q[3]) begin
-      p4_words_q <= decide_words;
+      p4_words_q <= p3_walk ? sweep_words : decide_words;
     end
   end
 
   // P4 data buffer: the pass itself first, then the victim
   assign p4_execute = stage_valid_q[Stages] && (p4_act_q.act == ACT_EXECUTE);
-  assign p4_trackerless = stage_valid_q[Stages] && !stage_has_trk_q[Stages];
+  assign p4_trackerless = stage_valid_q[Stages] && !stage_has_trk_q[Stages] &&
+      (stage_kind_q[Stages] != PIPE_WALK);
 
   assign op_dbuf_take = p4_execute && p4_act_q.need_dbuf && dbuf_avail_i;
   assign evict_dbuf_need = p4_execute && p4_act_q.evict_valid &&
@@ -486,7 +548,7 @@ module nhn_req_pipe
   assign pass_o = stage_valid_q[Stages];
 
   // checks
-  `NHN_ASSERT_NEVER(a_pipe_two_entries, reent_go && new_go)
+  `NHN_ASSERT_NEVER(a_pipe_two_entries, (reent_go && new_go) || (walk_go && (reent_go || new_go)))
   `NHN_ASSERT_NEVER(a_pipe_alloc_busy, alloc_valid_o && trk_busy_i[alloc_trk_o])
   `NHN_ASSERT_NEVER(a_pipe_alloc_taken, alloc_valid_o && p4_take_mask[alloc_trk_o])
   `NHN_ASSERT_NEVER(a_pipe_take_busy, p3_take && trk_busy_i[free_high_idx])
@@ -494,7 +556,10 @@ module nhn_req_pipe
   `NHN_ASSERT_NEVER(a_pipe_act_idle, act_valid_o && !stage_valid_q[Stages])
   `NHN_ASSERT_NEVER(a_pipe_write_idle, p4_sf_write_q && !stage_valid_q[Stages])
   `NHN_ASSERT_NEVER(a_pipe_enter_blocked, (reent_go && reent_block) || (new_go && new_block))
-  `NHN_ASSERT_NEVER(a_pipe_enter_in_init, (reent_go || new_go) && !init_done_o)
+  `NHN_ASSERT_NEVER(a_pipe_enter_in_init, (walk_go || reent_go || new_go) && !init_done_o)
+  `NHN_ASSERT_NEVER(
+      a_pipe_walk_acts,
+      stage_valid_q[3] && p3_walk && (p3_take || p3_chain || decide_snp_valid || decide_mem_read))
   `NHN_ASSERT_NEVER(a_pipe_trackerless_op,
                     new_go && !new_needs_trk_i && (new_req_i.opcode != REQ_EVICT))
   `NHN_ASSERT_NEVER(a_pipe_trackerless_act,

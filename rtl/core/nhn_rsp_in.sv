@@ -20,7 +20,8 @@ module nhn_rsp_in
     output rsp_lane_t   [ RspLanes-1:0] lane_o,
     // protocol errors found here
     output logic                        err_valid_o,
-    output err_t                        err_o
+    output err_t                        err_o,
+    output err_num_t                    err_num_o
 );
 
   localparam int unsigned SlotCountW = $clog2(RspInCredits + 1);
@@ -196,6 +197,19 @@ module nhn_rsp_in
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
+
+  // every failing agent is counted
+  err_num_t err_num_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_num_q <= '0;
+    end else begin
+      err_num_q <= err_num_t'($countones(bad_disconnected | bad_credit | bad_opcode));
+    end
+  end
+
+  assign err_num_o = err_num_q;
 
   `NHN_ASSERT_KNOWN(a_rspi_credit_known, rspi_credit_o)
   `NHN_ASSERT_NEVER(a_rspi_credit_before_init, (rspi_credit_o != '0) && !init_done_i)

@@ -7,7 +7,9 @@ module nhn_snoop
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          init_done_i,
+    // agents that new snoops may target, and agents whose SNP credits run
     input  agent_mask_t                   connected_i,
+    input  agent_mask_t                   port_connected_i,
     // snoop requests: P4 first, then deferred ones from the trackers
     input  logic                          p4_snp_valid_i,
     input  snp_req_t                      p4_snp_i,
@@ -28,7 +30,8 @@ module nhn_snoop
     output agent_mask_t                   snp_owed_o,
     // protocol errors found here
     output logic                          err_valid_o,
-    output err_t                          err_o
+    output err_t                          err_o,
+    output err_num_t                      err_num_o
 );
 
   // per-tracker snoop state
@@ -108,7 +111,7 @@ module nhn_snoop
     nhn_snp_port u_port (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .connected_i   (connected_i[agent_idx]),
+        .connected_i   (port_connected_i[agent_idx]),
         .credit_i      (snp_credit_i[agent_idx]),
         .pending_i     (pending[agent_idx]),
         .fwd_i         (fwd_column[agent_idx]),
@@ -235,6 +238,19 @@ module nhn_snoop
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
+
+  // every bad lane is counted
+  err_num_t err_num_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_num_q <= '0;
+    end else begin
+      err_num_q <= err_num_t'($countones(lane_bad));
+    end
+  end
+
+  assign err_num_o = err_num_q;
 
   logic unused_init_done;
   assign unused_init_done = init_done_i;

@@ -66,7 +66,8 @@ module nhn_trackers
     input  trk_mask_t                            rd_err_i,
     // protocol errors found here
     output logic                                 err_valid_o,
-    output err_t                                 err_o
+    output err_t                                 err_o,
+    output err_num_t                             err_num_o
 );
 
 
@@ -448,6 +449,19 @@ module nhn_trackers
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
+
+  // every bad CompAck and read error is counted
+  err_num_t err_num_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_num_q <= '0;
+    end else begin
+      err_num_q <= err_num_t'($countones(ack_bad)) + err_num_t'($countones(rd_err_i));
+    end
+  end
+
+  assign err_num_o = err_num_q;
 
   // CompAck lanes carry no snoop result
   logic unused_ack_fields;

@@ -3,6 +3,7 @@
 module nhn_top
   import nhn_cfg_pkg::*;
   import nhn_pkg::*;
+  import nhn_ctrl_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -117,16 +118,19 @@ module nhn_top
                      "the write-tracking index must fit AWID")
   `NHN_STATIC_ASSERT(g_rows_check, SfRows <= 2048, "a bank row must fit one SF macro")
 
-  // control until the register unit exists: every agent connected, default reservations
-  agent_mask_t                          connected;
-  logic        [NumClasses-1:0][TrkW:0] class_reserve;
-  logic        [NumClasses-1:0][   7:0] aging_threshold;
-
-  assign connected = '1;
-  for (genvar class_idx = 0; class_idx < NumClasses; class_idx++) begin : g_class_cfg
-    assign class_reserve[class_idx]   = (TrkW + 1)'(ClassReserveDefault);
-    assign aging_threshold[class_idx] = 8'd64;
-  end
+  // control
+  agent_mask_t                           port_connected;
+  agent_mask_t                           req_open;
+  agent_mask_t                           snoop_connected;
+  agent_mask_t                           ingress_busy;
+  logic        [ NumClasses-1:0][TrkW:0] class_reserve;
+  logic        [ NumClasses-1:0][   7:0] aging_threshold;
+  logic                                  walk_valid;
+  set_t                                  walk_set;
+  agent_mask_t                           walk_remove;
+  agent_mask_t                           walk_absent;
+  logic                                  walk_ready;
+  src_t        [NumTrackers-1:0]         trk_src;
 
   // ingress to pipeline
   logic                                  new_valid;
@@ -227,22 +231,31 @@ module nhn_top
   // errors
   logic                                  ingress_err_valid;
   err_t                                  ingress_err;
+  err_num_t                              ingress_err_num;
   logic                                  trk_err_valid;
   err_t                                  trk_err;
+  err_num_t                              trk_err_num;
   logic                                  snp_err_valid;
   err_t                                  snp_err;
+  err_num_t                              snp_err_num;
   logic                                  rsp_in_err_valid;
   err_t                                  rsp_in_err;
+  err_num_t                              rsp_in_err_num;
   logic                                  data_err_valid;
   err_t                                  data_err;
+  err_num_t                              data_err_num;
   logic                                  mem_err_valid;
   err_t                                  mem_err;
+  err_num_t                              mem_err_num;
+  logic        [NumErrUnits-1:0]         unit_err_valid;
+  err_t        [NumErrUnits-1:0]         unit_err;
+  err_num_t    [NumErrUnits-1:0]         unit_err_num;
 
   nhn_ingress u_ingress (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .init_done_i       (init_done),
-      .connected_i       (connected),
+      .connected_i       (port_connected),
       .req_valid_i       (req_valid_i),
       .req_flit_i        (req_flit_i),
       .req_credit_o      (req_credit_o),
@@ -281,7 +294,12 @@ module nhn_top
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .init_done_o       (init_done),
-      .connected_i       (connected),
+      .connected_i       (snoop_connected),
+      .walk_valid_i      (walk_valid),
+      .walk_set_i        (walk_set),
+      .walk_remove_i     (walk_remove),
+      .walk_absent_i     (walk_absent),
+      .walk_ready_o      (walk_ready),
       .new_valid_i       (new_valid),
       .new_req_i         (new_req),
       .new_slot_i        (new_slot),
@@ -370,36 +388,39 @@ module nhn_top
       .rd_done_i         (rd_done),
       .rd_err_i          (rd_err),
       .err_valid_o       (trk_err_valid),
-      .err_o             (trk_err)
+      .err_o             (trk_err),
+      .err_num_o         (trk_err_num)
   );
 
   nhn_snoop u_snoop (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .init_done_i    (init_done),
-      .connected_i    (connected),
-      .p4_snp_valid_i (p4_snp_valid),
-      .p4_snp_i       (p4_snp),
-      .trk_snp_valid_i(trk_snp_valid),
-      .trk_snp_i      (trk_snp),
-      .trk_snp_ready_o(trk_snp_ready),
-      .snp_valid_o    (snp_valid_o),
-      .snp_flit_o     (snp_flit_o),
-      .snp_credit_i   (snp_credit_i),
-      .rsp_valid_i    (snp_rsp_valid),
-      .rsp_lane_i     (rsp_lane),
-      .snp_done_o     (snp_done),
-      .snp_sum_o      (snp_sum),
-      .snp_owed_o     (snp_owed),
-      .err_valid_o    (snp_err_valid),
-      .err_o          (snp_err)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done),
+      .connected_i     (snoop_connected),
+      .port_connected_i(port_connected),
+      .p4_snp_valid_i  (p4_snp_valid),
+      .p4_snp_i        (p4_snp),
+      .trk_snp_valid_i (trk_snp_valid),
+      .trk_snp_i       (trk_snp),
+      .trk_snp_ready_o (trk_snp_ready),
+      .snp_valid_o     (snp_valid_o),
+      .snp_flit_o      (snp_flit_o),
+      .snp_credit_i    (snp_credit_i),
+      .rsp_valid_i     (snp_rsp_valid),
+      .rsp_lane_i      (rsp_lane),
+      .snp_done_o      (snp_done),
+      .snp_sum_o       (snp_sum),
+      .snp_owed_o      (snp_owed),
+      .err_valid_o     (snp_err_valid),
+      .err_o           (snp_err),
+      .err_num_o       (snp_err_num)
   );
 
   nhn_rsp_in u_rsp_in (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .init_done_i    (init_done),
-      .connected_i    (connected),
+      .connected_i    (port_connected),
       .rspi_valid_i   (rspi_valid_i),
       .rspi_flit_i    (rspi_flit_i),
       .rspi_credit_o  (rspi_credit_o),
@@ -407,14 +428,15 @@ module nhn_top
       .ack_valid_o    (ack_valid),
       .lane_o         (rsp_lane),
       .err_valid_o    (rsp_in_err_valid),
-      .err_o          (rsp_in_err)
+      .err_o          (rsp_in_err),
+      .err_num_o      (rsp_in_err_num)
   );
 
   nhn_rsp_out u_rsp_out (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .init_done_i       (init_done),
-      .connected_i       (connected),
+      .connected_i       (port_connected),
       .trk_rsp_valid_i   (trk_rsp_valid),
       .trk_rsp_i         (trk_rsp),
       .trk_rsp_ready_o   (trk_rsp_ready),
@@ -436,7 +458,7 @@ module nhn_top
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .init_done_i           (init_done),
-      .connected_i           (connected),
+      .connected_i           (port_connected),
       .dati_valid_i          (dati_valid_i),
       .dati_flit_i           (dati_flit_i),
       .dati_credit_o         (dati_credit_o),
@@ -471,7 +493,8 @@ module nhn_top
       .wbuf_release_idx_i    (wbuf_release_idx),
       .dbuf_count_o          (dbuf_count),
       .err_valid_o           (data_err_valid),
-      .err_o                 (data_err)
+      .err_o                 (data_err),
+      .err_num_o             (data_err_num)
   );
 
   nhn_mem_port u_mem_port (
@@ -517,7 +540,8 @@ module nhn_top
       .m_axi_bresp_i     (m_axi_bresp_i),
       .wt_count_o        (wt_count),
       .err_valid_o       (mem_err_valid),
-      .err_o             (mem_err)
+      .err_o             (mem_err),
+      .err_num_o         (mem_err_num)
   );
 
   // I/O port not yet built: nothing is accepted and nothing is returned
@@ -533,10 +557,70 @@ module nhn_top
   assign s_axi_rresp_o   = 2'b00;
   assign s_axi_rlast_o   = 1'b0;
 
-  // register unit not yet built: every access completes at once with an error
-  assign apb_pready_o    = 1'b1;
-  assign apb_prdata_o    = '0;
-  assign apb_pslverr_o   = apb_psel_i;
-  assign irq_o           = 1'b0;
+  // control unit
+  for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_trk_src
+    assign trk_src[trk] = trk_route[trk].src;
+  end
+
+  // The ingress reports one error per cycle and nothing of its slots and grants yet, so
+  // requests from a disconnecting agent are still accepted until it does.
+  assign ingress_err_num = err_num_t'(ingress_err_valid);
+  assign ingress_busy = '0;
+
+  logic unused_req_open;
+  assign unused_req_open                  = ^req_open;
+
+  assign unit_err_valid[ERR_UNIT_INGRESS] = ingress_err_valid;
+  assign unit_err_valid[ERR_UNIT_RSP_IN]  = rsp_in_err_valid;
+  assign unit_err_valid[ERR_UNIT_SNOOP]   = snp_err_valid;
+  assign unit_err_valid[ERR_UNIT_TRK]     = trk_err_valid;
+  assign unit_err_valid[ERR_UNIT_DATA]    = data_err_valid;
+  assign unit_err_valid[ERR_UNIT_MEM]     = mem_err_valid;
+  assign unit_err[ERR_UNIT_INGRESS]       = ingress_err;
+  assign unit_err[ERR_UNIT_RSP_IN]        = rsp_in_err;
+  assign unit_err[ERR_UNIT_SNOOP]         = snp_err;
+  assign unit_err[ERR_UNIT_TRK]           = trk_err;
+  assign unit_err[ERR_UNIT_DATA]          = data_err;
+  assign unit_err[ERR_UNIT_MEM]           = mem_err;
+  assign unit_err_num[ERR_UNIT_INGRESS]   = ingress_err_num;
+  assign unit_err_num[ERR_UNIT_RSP_IN]    = rsp_in_err_num;
+  assign unit_err_num[ERR_UNIT_SNOOP]     = snp_err_num;
+  assign unit_err_num[ERR_UNIT_TRK]       = trk_err_num;
+  assign unit_err_num[ERR_UNIT_DATA]      = data_err_num;
+  assign unit_err_num[ERR_UNIT_MEM]       = mem_err_num;
+
+  nhn_ctrl u_ctrl (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .init_done_i      (init_done),
+      .apb_psel_i       (apb_psel_i),
+      .apb_penable_i    (apb_penable_i),
+      .apb_pwrite_i     (apb_pwrite_i),
+      .apb_paddr_i      (apb_paddr_i),
+      .apb_pwdata_i     (apb_pwdata_i),
+      .apb_pstrb_i      (apb_pstrb_i),
+      .apb_pready_o     (apb_pready_o),
+      .apb_prdata_o     (apb_prdata_o),
+      .apb_pslverr_o    (apb_pslverr_o),
+      .irq_o            (irq_o),
+      .err_valid_i      (unit_err_valid),
+      .err_i            (unit_err),
+      .err_num_i        (unit_err_num),
+      .trk_busy_i       (trk_busy),
+      .trk_src_i        (trk_src),
+      .trk_free_i       (trk_free),
+      .ingress_busy_i   (ingress_busy),
+      .snp_owed_i       (snp_owed),
+      .port_connected_o (port_connected),
+      .req_open_o       (req_open),
+      .snoop_connected_o(snoop_connected),
+      .class_reserve_o  (class_reserve),
+      .aging_threshold_o(aging_threshold),
+      .walk_valid_o     (walk_valid),
+      .walk_set_o       (walk_set),
+      .walk_remove_o    (walk_remove),
+      .walk_absent_o    (walk_absent),
+      .walk_ready_i     (walk_ready)
+  );
 
 endmodule

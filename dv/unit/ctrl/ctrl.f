@@ -1,0 +1,1 @@
+dv/unit/ctrl/nhn_ctrl_tb.sv

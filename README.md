@@ -57,11 +57,17 @@ for the proofs only.
 - AXI4 memory port with read-after-write and write-after-write ordering by line and a
   write-tracking table of 64 or 16 entries.
 
+- APB registers for build identification, connection control and status, class
+  reservations and aging thresholds, with an error log that keeps the first error's
+  kind, source and address, counts every error even when several units and agents
+  report in one cycle, and raises a level interrupt.
+- Agent connect and disconnect: requests without a grant are refused, outstanding
+  transactions and owed snoop responses complete, the SF is swept through the
+  request pipeline between other passes, the agent leaves every new snoop target set
+  and its snoops drain, and only then are its credits cleared on both sides.
+
 Not built yet: far atomics (an atomic request invalidates the other copies but is not
-answered), the AXI4 I/O-coherent port (held idle: it accepts nothing), the APB registers
-with the error log, counters and interrupt (every APB access completes at once with
-PSLVERR and the interrupt stays low), and agent connect and disconnect (every agent is
-connected from reset).
+answered) and the AXI4 I/O-coherent port (held idle: it accepts nothing).
 
 ## Documents
 
@@ -71,6 +77,7 @@ connected from reset).
 | doc/architecture.rst | units, pipeline, storage and budgets |
 | doc/design_review.rst | review findings, fixes and the tests that cover them |
 | doc/models.rst | protocol and pipeline model results |
+| sw/include/nhn_regs.h | register offsets and fields for software |
 
 ## Running
 
@@ -123,12 +130,17 @@ Each line names what fails or is missing and why.
   frees in the cycle the successor chains) survives every test: only a chain behind an
   eviction tracker that frees in that cycle, followed by a victim choice in the same set
   within a few cycles, can tell it apart. A directed test for it is still to be written.
-- Far atomics, the I/O-coherent port, the register unit and agent connect and
-  disconnect are not built. Their rules are in doc/interface.rst and their review cases
-  (R3, R5 for atomics, R6 to R8, S2, S4, S5) have planned tests only.
-- The error reports are checked white-box by the testbench, because the register unit
-  that logs them is not built. Each unit reports at most one error per cycle, so
-  simultaneous errors from several agents are not all reported.
+- Far atomics and the I/O-coherent port are not built. Their rules are in
+  doc/interface.rst and their review cases (R3, R5 for atomics, R8, S2, S5) have
+  planned tests only.
+- Step 1 of a disconnect is not in force yet: the ingress does not yet take the
+  request gate or report its slots and grants to the control unit, so a request
+  without a grant from a disconnecting agent is still accepted, and the ingress counts
+  at most one error per cycle. Software that quiesces the agent first, as the
+  specification requires, is not affected.
+- The control unit is tested by its own bench (registers, error log, connect and
+  disconnect sequencing against a modelled pipeline and activity). Top-level tests of
+  disconnect with the SF sweep, review cases R6, R7 and S4, are still to run.
 - Timing at 450 MHz and area are not measured: `make synth` and the place-and-route
   flow were not run to completion for this landing. Paths that look long (64-wide
   round-robin arbiters in the snoop unit, the P3 decision, grant selection in the
