@@ -63,6 +63,10 @@ module nhn_sf_pipe_tb;
   pipe_kind_e                    reent_kind;
   req_t                          reent_req;
   agent_mask_t                   connected;
+  logic                          walk_valid;
+  set_t                          walk_set;
+  agent_mask_t                   walk_remove;
+  agent_mask_t                   walk_absent;
   trk_mask_t                     trk_busy;
   line_t       [NumTrackers-1:0] trk_line;
   trk_mask_t                     trk_way_valid;
@@ -74,6 +78,7 @@ module nhn_sf_pipe_tb;
 
   logic                          init_done;
   logic                          new_ready;
+  logic                          walk_ready;
   logic                          reent_ready;
   logic                          alloc_valid;
   trk_t                          alloc_trk;
@@ -98,11 +103,11 @@ module nhn_sf_pipe_tb;
       .rst_ni            (rst_n),
       .init_done_o       (init_done),
       .connected_i       (connected),
-      .walk_valid_i      (1'b0),
-      .walk_set_i        ('0),
-      .walk_remove_i     ('0),
-      .walk_absent_i     ('0),
-      .walk_ready_o      (),
+      .walk_valid_i      (walk_valid),
+      .walk_set_i        (walk_set),
+      .walk_remove_i     (walk_remove),
+      .walk_absent_i     (walk_absent),
+      .walk_ready_o      (walk_ready),
       .new_valid_i       (new_valid),
       .new_req_i         (new_req),
       .new_slot_i        (new_slot),
@@ -194,6 +199,16 @@ module nhn_sf_pipe_tb;
   int           cov_complete;
   int           cov_pair;
   int           cov_same_set_b2b;
+  int           cov_swept;
+  int           cov_pair_cleared;
+  int           cov_pair_kept;
+
+  // disconnect sweep driven through the pipeline
+  bit           sweep_on;
+  int           sweep_next;
+  longint       walk_p0_cycle         [          $];
+  set_t         walk_p0_set           [          $];
+  agent_mask_t  traffic_agents;
 
   function automatic void error(string msg);
     errors++;
@@ -441,7 +456,69 @@ module nhn_sf_pipe_tb;
       new_slot = ReqSlotW'(offers[0].slot);
       new_needs_trk = offers[0].needs_trk;
     end
-    dbuf_next = dbuf_counter;
+    dbuf_next  = dbuf_counter;
+    walk_valid = !in_reset && sweep_on;
+    walk_set   = set_t'(sweep_next);
+  endtask
+
+  // the sweep of one set, as the specification states it
+  function automatic void model_sweep(set_t set);
+    for (int way = 0; way < num_ways; way++) begin
+      model_entry_t entry;
+      model_entry_t original;
+      entry = model_get(set, way);
+      original = entry;
+      if (entry.state == SF_I) begin
+        continue;
+      end
+      if (entry.pair) begin
+        for (int agent = 0; agent + 1 < NumAgents; agent += 2) begin
+          if (!entry.holders[agent]) begin
+            continue;
+          end
+          if (walk_absent[agent] && walk_absent[agent+1]) begin
+            entry.holders[agent]   = 1'b0;
+            entry.holders[agent+1] = 1'b0;
+            cov_pair_cleared++;
+          end else if (walk_remove[agent] || walk_remove[agent+1]) begin
+            cov_pair_kept++;
+          end
+        end
+        if (entry.holders == '0) begin
+          entry = empty_entry();
+        end
+      end else begin
+        for (int agent = 0; agent < NumAgents; agent++) begin
+          if (walk_remove[agent] && entry.holders[agent]) begin
+            entry = remove_holder(entry, agent);
+          end
+        end
+      end
+      if (entry != original) begin
+        cov_swept++;
+      end
+      sf_model[set][way] = entry;
+    end
+  endfunction
+
+  task automatic sample_walk();
+    if (walk_valid && walk_ready) begin
+      walk_p0_cycle.push_back(cycle);
+      walk_p0_set.push_back(walk_set);
+      sweep_next++;
+      if (sweep_next == SfSets) begin
+        sweep_next = 0;
+        sweep_on   = 1'b0;
+      end
+    end
+    while (walk_p0_cycle.size() > 0 && cycle - walk_p0_cycle[0] >= PipeDepth) begin
+      if (cycle - walk_p0_cycle[0] != PipeDepth) begin
+        error("sweep pass not applied at its P4");
+      end
+      model_sweep(walk_p0_set[0]);
+      void'(walk_p0_cycle.pop_front());
+      void'(walk_p0_set.pop_front());
+    end
   endtask
 
   // late in the cycle: handshakes at P0 and the decision at P4
@@ -465,6 +542,10 @@ module nhn_sf_pipe_tb;
       init_done_cycle = cycle;
     end
 
+    sample_walk();
+    if (act_valid && act.kind == PIPE_WALK) begin
+      error("a sweep pass presented a decision");
+    end
     if (act_valid && act.kind != PIPE_WALK) begin
       check_act();
     end else if (evict_done) begin
@@ -1096,7 +1177,10 @@ module nhn_sf_pipe_tb;
       int pick;
       req_op_e op;
       agent = $urandom_range(NumAgents - 1);
-      line  = line_of($urandom_range(tags - 1) + 1, sets[$urandom_range(sets.size()-1)]);
+      if (!traffic_agents[agent]) begin
+        continue;
+      end
+      line = line_of($urandom_range(tags - 1) + 1, sets[$urandom_range(sets.size()-1)]);
       if (outstanding.exists(out_key(src_t'(agent), line))) begin
         @(posedge clk);
         continue;
@@ -1356,6 +1440,35 @@ module nhn_sf_pipe_tb;
     if (PointerBuild && cov_pair == 0) error("random traffic never reached the pair vector");
   endtask
 
+  // disconnect sweep between other passes, checked by the decisions that follow
+  task automatic test_sweep();
+    int sets[$];
+    agent_mask_t removed;
+    sets = '{12, 13, 16, 17, 20};
+    removed = PointerBuild ? agent_mask_t'(32'h2C) : agent_mask_t'(32'h6);
+    free_delay_min = 4;
+    free_delay_max = 40;
+    random_traffic(1500, sets, SfWays + SfWays / 2);
+    wait_idle();
+    traffic_agents = ~removed;
+    walk_remove = removed;
+    walk_absent = removed;
+    sweep_on = 1'b1;
+    random_traffic(1500, sets, SfWays + SfWays / 2);
+    while (sweep_on) begin
+      @(posedge clk);
+    end
+    wait_idle();
+    $display("coverage: swept entries %0d pair bits cleared %0d pair bits kept %0d", cov_swept,
+             cov_pair_cleared, cov_pair_kept);
+    if (cov_swept == 0) error("the sweep changed no entry");
+    if (PointerBuild && (cov_pair_cleared == 0 || cov_pair_kept == 0)) begin
+      error("the sweep met no pair vector to clear and none to keep");
+    end
+    random_traffic(1500, sets, SfWays + SfWays / 2);
+    wait_idle();
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "sf_pipe/random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -1368,6 +1481,14 @@ module nhn_sf_pipe_tb;
     free_delay_max = 30;
     trk_margin = EvictReserve + 2;
     connected = all_agents();
+    traffic_agents = all_agents();
+    sweep_on = 1'b0;
+    sweep_next = 0;
+    walk_valid = 1'b0;
+    walk_set = '0;
+    walk_remove = '0;
+    walk_absent = '0;
+    {cov_swept, cov_pair_cleared, cov_pair_kept} = '0;
     dbuf_avail = 1'b1;
     txn_counter = '0;
     stream_first_p0 = -1;
@@ -1396,6 +1517,7 @@ module nhn_sf_pipe_tb;
       "sf_pipe/chain": test_chain();
       "sf_pipe/priority": test_priority();
       "sf_pipe/random": test_random();
+      "sf_pipe/sweep": test_sweep();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
