@@ -20,8 +20,11 @@ Units
    * - Module
      - Function
    * - ``nhn_ingress``
-     - Per-agent REQ buffers (2 slots) and credits, class selection with aging,
-       the tracker admission rule, RetryAck and credit grants
+     - Per-agent REQ buffers (2 slots) and credits, I/O request slots, class
+       selection with aging for requests and grants, RetryAck
+   * - ``nhn_ingress_grant``
+     - Grants owed, issued and held per agent and class, the tracker admission
+       rule, CreditGrant
    * - ``nhn_req_pipe``
      - P0 to P4, SF banks and their write buffers, hazard compare, same-set
        interlock, SF initialization walk

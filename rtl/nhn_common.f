@@ -4,6 +4,7 @@ rtl/ram/nhn_ram_sp.sv
 rtl/ram/nhn_ram_2p.sv
 rtl/core/nhn_rr_arb.sv
 rtl/core/nhn_fifo.sv
+rtl/core/nhn_ingress_grant.sv
 rtl/core/nhn_ingress.sv
 rtl/core/nhn_sf_decide.sv
 rtl/core/nhn_sf_bank.sv

@@ -8,6 +8,7 @@ module nhn_ingress
     input  logic                                 rst_ni,
     input  logic                                 init_done_i,
     input  agent_mask_t                          connected_i,
+    input  agent_mask_t                          req_open_i,
     // REQ channel
     input  agent_mask_t                          req_valid_i,
     input  req_flit_t   [ NumAgents-1:0]         req_flit_i,
@@ -45,23 +46,41 @@ module nhn_ingress
     // configuration
     input  logic        [NumClasses-1:0][TrkW:0] class_reserve_i,
     input  logic        [NumClasses-1:0][   7:0] aging_threshold_i,
+    // agents with a grant owed or issued, or a request or Evict Comp outstanding
+    output agent_mask_t                          grant_busy_o,
+    output agent_mask_t                          req_busy_o,
     // protocol errors found here
     output logic                                 err_valid_o,
-    output err_t                                 err_o
+    output err_t                                 err_o,
+    output err_num_t                             err_num_o
 );
 
   localparam int unsigned AgentSlots = NumAgents * ReqCredits;
   localparam int unsigned NumSlots = AgentSlots + IoReqCredits;
   localparam int unsigned SlotIdxW = $clog2(NumSlots);
-  localparam int unsigned CountW = TrkW + 4;
   localparam int unsigned AgeW = 8;
-  localparam int unsigned GrantW = TxnW + 1;
 
   typedef logic [NumSlots-1:0] slot_mask_t;
   typedef logic [SlotIdxW-1:0] slot_idx_t;
   typedef logic [CreditW-1:0] credit_t;
-  typedef logic [CountW-1:0] count_t;
-  typedef logic [GrantW-1:0] grant_count_t;
+
+  // highest class first, except that a promoted class goes ahead of every other
+  function automatic class_t pick_class(logic [NumClasses-1:0] class_has,
+                                        logic [NumClasses-1:0] promoted);
+    class_t pick;
+    pick = '0;
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      if (class_has[cls]) begin
+        pick = class_t'(cls);
+      end
+    end
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      if (class_has[cls] && promoted[cls]) begin
+        pick = class_t'(cls);
+      end
+    end
+    return pick;
+  endfunction
 
   // request slots
   slot_mask_t                              slot_valid_q;
@@ -87,7 +106,6 @@ module nhn_ingress
   req_t                                    offer_req_q;
   logic                                    offer_needs_trk_q;
   logic                                    offer_granted_q;
-  logic                                    offer_take_plain;
   logic                                    offer_fire;
   logic                                    offer_take;
   logic                                    keep_offer;
@@ -97,34 +115,46 @@ module nhn_ingress
 
   assign offer_fire = offer_valid_q && new_ready_i;
   assign offer_take = offer_valid_q && offer_needs_trk_q;
-  assign offer_take_plain = offer_take && !offer_granted_q;
+
+  // grant bookkeeping and admission
+  logic        [NumClasses-1:0]                 class_ok;
+  logic        [NumClasses-1:0]                 class_ok_after_grant;
+  logic                                         granted_ok;
+  logic        [NumClasses-1:0]                 owed_class;
+  logic        [ NumAgents-1:0][NumClasses-1:0] issued;
+  logic        [NumClasses-1:0]                 slot_demand;
+  logic        [NumClasses-1:0]                 grant_has;
+  logic                                         grant_fire;
+  class_t                                       grant_class;
+  logic                                         retry_owes;
+  logic                                         evict_drop;
+  class_t                                       evict_class;
+  agent_mask_t                                  agent_grant_used;
+  agent_mask_t                                  agent_grant_lost;
+  class_t      [ NumAgents-1:0]                 agent_class;
 
   // arrivals from the agents
   agent_mask_t                                  agent_accept;
   agent_mask_t                                  agent_consume;
-  req_t         [NumAgents-1:0]                 agent_req;
-  err_kind_e    [NumAgents-1:0]                 agent_err;
-  credit_t      [NumAgents-1:0]                 given_q;
-  credit_t      [NumAgents-1:0]                 pending_q;
+  req_t        [ NumAgents-1:0]                 agent_req;
+  err_kind_e   [ NumAgents-1:0]                 agent_err;
+  credit_t     [ NumAgents-1:0]                 given_q;
+  credit_t     [ NumAgents-1:0]                 pending_q;
   agent_mask_t                                  credit_q;
-  agent_mask_t                                  agent_grant_used;
-  agent_mask_t                                  agent_grant_lost;
   agent_mask_t                                  agent_bad;
-
-  // grants owed to each agent and class, and grants sent but not yet used
-  grant_count_t [NumAgents-1:0][NumClasses-1:0] owed_q;
-  grant_count_t [NumAgents-1:0][NumClasses-1:0] issued_q;
 
   for (genvar agent = 0; agent < NumAgents; agent++) begin : g_agent_in
     req_flit_t flit;
     logic      bad_opcode;
     logic      misaligned;
     logic      bad_grant;
+    logic      closed;
 
     assign flit                     = req_flit_i[agent];
     assign bad_opcode               = !is_agent_op(flit.opcode);
     assign misaligned               = is_atomic(flit.opcode) && (flit.addr[2:0] != '0);
-    assign bad_grant                = flit.granted && (issued_q[agent][flit.qos] == '0);
+    assign bad_grant                = flit.granted && !issued[agent][flit.qos];
+    assign closed                   = !req_open_i[agent] && !flit.granted;
 
     assign agent_req[agent].opcode  = flit.opcode;
     assign agent_req[agent].addr    = flit.addr;
@@ -132,6 +162,7 @@ module nhn_ingress
     assign agent_req[agent].txn_id  = flit.txn_id;
     assign agent_req[agent].qos     = flit.qos;
     assign agent_req[agent].granted = flit.granted;
+    assign agent_class[agent]       = flit.qos;
 
     always_comb begin
       agent_err[agent] = ERR_NONE;
@@ -141,6 +172,8 @@ module nhn_ingress
         agent_err[agent] = ERR_DISCONNECTED;
       end else if ((given_q[agent] == '0) || bad_grant) begin
         agent_err[agent] = ERR_NO_CREDIT;
+      end else if (closed) begin
+        agent_err[agent] = ERR_DISCONNECTED;
       end else if (bad_opcode) begin
         agent_err[agent] = ERR_BAD_OPCODE;
       end else if (misaligned) begin
@@ -150,7 +183,7 @@ module nhn_ingress
 
     // a bad request takes a slot only to be answered with an error completion
     assign agent_consume[agent] = req_valid_i[agent] && connected_i[agent] && (given_q[agent] != '0);
-    assign agent_bad[agent] = bad_opcode || misaligned;
+    assign agent_bad[agent] = closed || bad_opcode || misaligned;
     assign agent_accept[agent] = agent_consume[agent] && !bad_grant;
     assign agent_grant_used[agent] = agent_consume[agent] && flit.granted && !bad_grant;
 
@@ -216,89 +249,60 @@ module nhn_ingress
         && (evict_done_slot_i == ReqSlotW'(Local));
   end
 
-  // admission: the eviction reserve is hard, class reservations bind only under demand
-  logic   [NumClasses-1:0] demand;
-  logic   [NumClasses-1:0] owed_class;
-  count_t                  evict_need;
-  count_t [NumClasses-1:0] reserved_q;
-  count_t                  reserved_total;
-  count_t [NumClasses-1:0] class_held;
-  count_t [NumClasses-1:0] shortfall;
-  count_t                  short_total;
-  count_t [NumClasses-1:0] class_need;
-  logic   [NumClasses-1:0] class_ok;
-  logic   [NumClasses-1:0] class_ok_after_grant;
-  logic   [NumClasses-1:0] grant_ok;
-  count_t                  drain_count;
-  count_t                  drain_backing;
-  count_t                  drain_backing_after_grant;
-  logic                    granted_ok;
-  logic                    grant_fire;
-
   always_comb begin
-    owed_class = '0;
-    for (int unsigned agent = 0; agent < NumAgents; agent++) begin
-      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-        if (owed_q[agent][cls] != '0) begin
-          owed_class[cls] = 1'b1;
-        end
-      end
-    end
-    demand = owed_class;
+    slot_demand = '0;
+    evict_drop  = 1'b0;
+    evict_class = '0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       if ((slot_valid_q[slot] || slot_arrive[slot]) && slot_needs_trk[slot] && !slot_bad[slot]) begin
-        demand[slot_req[slot].qos] = 1'b1;
+        slot_demand[slot_req[slot].qos] = 1'b1;
+      end
+      if (slot_evict_done[slot] && !evict_bounce_i && slot_granted[slot]) begin
+        evict_drop  = 1'b1;
+        evict_class = slot_req_q[slot].qos;
       end
     end
   end
 
-  assign evict_need = (trk_evict_count_i >= (TrkW + 1)'(EvictReserve)) ? '0 :
-      count_t'(EvictReserve) - count_t'(trk_evict_count_i);
-
-  // a grant holds a tracker from its issue until its request takes one
-  always_comb begin
-    reserved_total = '0;
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      reserved_total = reserved_total + reserved_q[cls];
-    end
-  end
-
-  always_comb begin
-    short_total = '0;
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      class_held[cls] = count_t'(trk_class_count_i[cls]) + reserved_q[cls]
-          + count_t'(offer_take_plain && (offer_req_q.qos == class_t'(cls)));
-      shortfall[cls] = '0;
-      if (demand[cls] && (class_held[cls] < count_t'(class_reserve_i[cls]))) begin
-        shortfall[cls] = count_t'(class_reserve_i[cls]) - class_held[cls];
-      end
-      short_total = short_total + shortfall[cls];
-    end
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      class_need[cls] = evict_need + short_total - shortfall[cls] + reserved_total
-          + count_t'(offer_take_plain);
-      class_ok[cls] = count_t'(trk_free_count_i) + drain_backing > class_need[cls];
-      class_ok_after_grant[cls] = count_t'(trk_free_count_i) + drain_backing_after_grant
-          > (class_need[cls] + count_t'(1));
-      grant_ok[cls] = count_t'(trk_free_count_i) + drain_count > class_need[cls];
-    end
-  end
-
-  // grants also count trackers that wait only for memory data and CompAck, because a grant
-  // held on a free tracker idles it for the whole resend. A new request may take a free
-  // tracker only beyond the grants that the draining trackers do not cover.
-  assign drain_count = count_t'(trk_drain_count_i);
-  assign drain_backing = (drain_count < reserved_total) ? drain_count : reserved_total;
-  assign drain_backing_after_grant = (drain_count < (reserved_total + count_t'(1))) ?
-      drain_count : (reserved_total + count_t'(1));
-
-  // a granted request needs only a free tracker outside the eviction reserve
-  assign granted_ok = count_t'(trk_free_count_i) > (evict_need + count_t'(offer_take));
+  nhn_ingress_grant u_grant (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .slot_demand_i         (slot_demand),
+      .offer_take_i          (offer_take),
+      .offer_granted_i       (offer_granted_q),
+      .offer_class_i         (offer_req_q.qos),
+      .offer_fire_i          (offer_fire),
+      .retry_owes_i          (retry_owes),
+      .retry_agent_i         (retry_rsp_o.agent),
+      .retry_class_i         (retry_rsp_o.flit.qos),
+      .used_i                (agent_grant_used),
+      .lost_i                (agent_grant_lost),
+      .used_class_i          (agent_class),
+      .evict_drop_i          (evict_drop),
+      .evict_class_i         (evict_class),
+      .grant_class_i         (grant_class),
+      .grant_has_o           (grant_has),
+      .grant_fire_o          (grant_fire),
+      .grant_rsp_valid_o     (grant_rsp_valid_o),
+      .grant_rsp_o           (grant_rsp_o),
+      .grant_rsp_room_i      (grant_rsp_room_i),
+      .class_ok_o            (class_ok),
+      .class_ok_after_grant_o(class_ok_after_grant),
+      .granted_ok_o          (granted_ok),
+      .owed_class_o          (owed_class),
+      .issued_o              (issued),
+      .grant_busy_o          (grant_busy_o),
+      .trk_free_count_i      (trk_free_count_i),
+      .trk_class_count_i     (trk_class_count_i),
+      .trk_evict_count_i     (trk_evict_count_i),
+      .trk_drain_count_i     (trk_drain_count_i),
+      .class_reserve_i       (class_reserve_i)
+  );
 
   // candidates by class
   slot_mask_t                  candidate;
   slot_mask_t [NumClasses-1:0] class_candidate;
-  logic       [NumClasses-1:0] class_has;
+  logic       [NumClasses-1:0] offer_has;
   slot_mask_t                  slot_idle;
   logic                        admit;
 
@@ -322,14 +326,14 @@ module nhn_ingress
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
         class_candidate[cls][slot] = candidate[slot] && (slot_req[slot].qos == class_t'(cls));
       end
-      class_has[cls] = (class_candidate[cls] != '0);
+      offer_has[cls] = (class_candidate[cls] != '0);
     end
   end
 
-  // class order: promoted classes first, then the highest class
+  // class order, the same for offers and grants
   logic   [NumClasses-1:0][AgeW-1:0] age_q;
   logic   [NumClasses-1:0]           waiting;
-  logic   [NumClasses-1:0]           promoted;
+  logic   [NumClasses-1:0]           class_promoted;
   logic                              sel_valid;
   class_t                            sel_class;
 
@@ -341,75 +345,17 @@ module nhn_ingress
       end
     end
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      promoted[cls] = waiting[cls] && (age_q[cls] >= aging_threshold_i[cls]);
+      class_promoted[cls] = waiting[cls] && (age_q[cls] >= aging_threshold_i[cls]);
     end
   end
 
-  always_comb begin
-    sel_valid = (class_has != '0);
-    sel_class = '0;
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      if (class_has[cls]) begin
-        sel_class = class_t'(cls);
-      end
-    end
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      if (class_has[cls] && promoted[cls]) begin
-        sel_class = class_t'(cls);
-      end
-    end
-  end
-
-  // grants in the same class order, round robin over agents inside a class
-  agent_mask_t [NumClasses-1:0] grant_req;
-  logic        [NumClasses-1:0] grant_has;
-  agent_mask_t [NumClasses-1:0] grant_gnt;
-  agent_t      [NumClasses-1:0] grant_idx;
-  logic        [NumClasses-1:0] grant_gnt_valid;
-  class_t                       grant_class;
-  agent_t                       grant_agent;
-
-  always_comb begin
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      for (int unsigned agent = 0; agent < NumAgents; agent++) begin
-        grant_req[cls][agent] = (owed_q[agent][cls] != '0) && grant_rsp_room_i[agent];
-      end
-      grant_has[cls] = (grant_req[cls] != '0) && grant_ok[cls];
-    end
-    grant_class = '0;
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      if (grant_has[cls]) begin
-        grant_class = class_t'(cls);
-      end
-    end
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      if (grant_has[cls] && promoted[cls]) begin
-        grant_class = class_t'(cls);
-      end
-    end
-  end
-
-  for (genvar cls = 0; cls < NumClasses; cls++) begin : g_grant_arb
-    nhn_rr_arb #(
-        .Width(NumAgents)
-    ) u_arb (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .req_i    (grant_req[cls]),
-        .advance_i(grant_fire && (grant_class == class_t'(cls))),
-        .gnt_o    (grant_gnt[cls]),
-        .idx_o    (grant_idx[cls]),
-        .valid_o  (grant_gnt_valid[cls])
-    );
-  end
-
-  assign grant_fire  = (grant_has != '0);
-  assign grant_agent = grant_idx[grant_class];
+  assign sel_valid   = (offer_has != '0);
+  assign sel_class   = pick_class(offer_has, class_promoted);
+  assign grant_class = pick_class(grant_has, class_promoted);
 
   // RetryAck to a request refused a tracker, or to an Evict that bounced
   slot_mask_t retry_cand;
   logic       retry_fire;
-  logic       retry_owes;
   slot_idx_t  retry_slot;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_retry_cand
@@ -446,68 +392,10 @@ module nhn_ingress
     retry_rsp_o.flit.grant  = CS_I;
     retry_rsp_o.flit.txn_id = slot_req_q[retry_slot].txn_id;
     retry_rsp_o.flit.qos    = slot_req_q[retry_slot].qos;
-    grant_rsp_o             = '0;
-    grant_rsp_o.agent       = grant_agent;
-    grant_rsp_o.flit.opcode = RSPO_CREDIT_GRANT;
-    grant_rsp_o.flit.qos    = grant_class;
   end
 
   assign retry_rsp_valid_o = retry_fire;
   assign retry_owes = retry_fire && !slot_bad_q[retry_slot];
-  assign grant_rsp_valid_o = grant_fire;
-
-  // owed, issued and reserved grants
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_q   <= '0;
-      issued_q <= '0;
-    end else begin
-      for (int unsigned agent = 0; agent < NumAgents; agent++) begin
-        for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-          owed_q[agent][cls] <= owed_q[agent][cls]
-              + grant_count_t'(retry_owes && (retry_rsp_o.agent == agent_t'(agent))
-                               && (retry_rsp_o.flit.qos == class_t'(cls)))
-              - grant_count_t'(grant_fire && (grant_agent == agent_t'(agent))
-                               && (grant_class == class_t'(cls)));
-          issued_q[agent][cls] <= issued_q[agent][cls]
-              + grant_count_t'(grant_fire && (grant_agent == agent_t'(agent))
-                               && (grant_class == class_t'(cls)))
-              - grant_count_t'(agent_grant_used[agent] && (req_flit_i[agent].qos == class_t'(cls)));
-        end
-      end
-    end
-  end
-
-  count_t [NumClasses-1:0] reserve_drop;
-
-  always_comb begin
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      reserve_drop[cls] = count_t'(offer_fire && offer_take && offer_granted_q
-                                   && (offer_req_q.qos == class_t'(cls)));
-      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-        if (slot_evict_done[slot] && !evict_bounce_i && slot_granted[slot]
-            && (slot_req_q[slot].qos == class_t'(cls))) begin
-          reserve_drop[cls] = reserve_drop[cls] + count_t'(1);
-        end
-      end
-      for (int unsigned agent = 0; agent < NumAgents; agent++) begin
-        if (agent_grant_lost[agent] && (req_flit_i[agent].qos == class_t'(cls))) begin
-          reserve_drop[cls] = reserve_drop[cls] + count_t'(1);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reserved_q <= '0;
-    end else begin
-      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-        reserved_q[cls] <= reserved_q[cls]
-            + count_t'(grant_fire && (grant_class == class_t'(cls))) - reserve_drop[cls];
-      end
-    end
-  end
 
   // round robin inside each class
   slot_mask_t [NumClasses-1:0] class_gnt;
@@ -590,8 +478,8 @@ module nhn_ingress
   end
 
   // offer: a refused offer stays unless the new choice ranks above it
-  assign sel_rank   = {promoted[sel_class], sel_class};
-  assign offer_rank = {promoted[offer_req_q.qos], offer_req_q.qos};
+  assign sel_rank   = {class_promoted[sel_class], sel_class};
+  assign offer_rank = {class_promoted[offer_req_q.qos], offer_req_q.qos};
   assign keep_offer = offer_valid_q && !new_ready_i && (!sel_valid || (offer_rank > sel_rank));
   assign load_offer = sel_valid && !keep_offer;
 
@@ -672,6 +560,8 @@ module nhn_ingress
       end
     end
 
+    assign req_busy_o[agent] = (slot_valid_q[Base+:ReqCredits] != '0) || (pending_q[agent] != '0);
+
     `NHN_ASSERT(a_ingress_no_overpromise, free_slots >= promised)
     `NHN_ASSERT(a_ingress_comp_pending, !evict_comp_sent_i[agent] || (pending_q[agent] != '0))
   end
@@ -701,15 +591,18 @@ module nhn_ingress
   assign req_credit_o    = credit_q;
   assign io_req_credit_o = io_credit_q;
 
-  // first error of the cycle, agents before the I/O port
-  logic err_valid_q;
-  err_t err_q;
-  logic err_valid;
-  err_t err;
+  // errors: the first of the cycle, agents before the I/O port, and how many
+  logic     err_valid_q;
+  err_t     err_q;
+  err_num_t err_num_q;
+  logic     err_valid;
+  err_t     err;
+  err_num_t err_num;
 
   always_comb begin
     err_valid = 1'b0;
     err       = '0;
+    err_num   = err_num_t'(io_err != ERR_NONE);
     if (io_err != ERR_NONE) begin
       err_valid = 1'b1;
       err.kind  = io_err;
@@ -722,6 +615,7 @@ module nhn_ingress
         err.kind  = agent_err[agent];
         err.src   = src_t'(agent);
         err.addr  = req_flit_i[agent].addr;
+        err_num   = err_num + err_num_t'(1);
       end
     end
   end
@@ -730,18 +624,21 @@ module nhn_ingress
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
       err_q       <= '0;
+      err_num_q   <= '0;
     end else begin
       err_valid_q <= err_valid;
       err_q       <= err;
+      err_num_q   <= err_num;
     end
   end
 
   assign err_valid_o = err_valid_q;
   assign err_o       = err_q;
+  assign err_num_o   = err_num_q;
 
   logic unused_arb;
 
-  assign unused_arb = ^{class_gnt, class_gnt_valid, grant_gnt, grant_gnt_valid, io_req_i.src};
+  assign unused_arb = ^{class_gnt, class_gnt_valid, io_req_i.src};
 
   // checks
   `NHN_ASSERT(a_ingress_offer_live,
@@ -755,17 +652,10 @@ module nhn_ingress
   `NHN_ASSERT(a_ingress_io_source, !io_req_valid_i || (io_req_i.src == src_t'(IoSrc)))
   `NHN_ASSERT_KNOWN(a_ingress_valid_known, new_valid_o)
   `NHN_ASSERT_NEVER(a_ingress_retry_granted, retry_owes && slot_granted[retry_slot])
+  `NHN_ASSERT_NEVER(a_ingress_retry_io, retry_fire && (retry_slot >= slot_idx_t'(AgentSlots)))
   `NHN_ASSERT_NEVER(a_ingress_retry_no_room,
                     retry_rsp_valid_o && !retry_rsp_room_i[retry_rsp_o.agent])
-  `NHN_ASSERT_NEVER(a_ingress_grant_no_room,
-                    grant_rsp_valid_o && !grant_rsp_room_i[grant_rsp_o.agent])
   `NHN_ASSERT_NEVER(a_ingress_retry_offered, retry_fire && load_offer && (sel_slot == retry_slot))
-  `NHN_ASSERT_NEVER(a_ingress_owed_overflow,
-                    retry_owes && (owed_q[retry_rsp_o.agent][retry_rsp_o.flit.qos] == '1))
-  `NHN_ASSERT(a_ingress_reserve_held, reserved_total <= count_t'(NumTrackers))
-
-  for (genvar cls = 0; cls < NumClasses; cls++) begin : g_reserve_check
-    `NHN_ASSERT(a_ingress_reserve_drop, reserve_drop[cls] <= reserved_q[cls])
-  end
+  `NHN_ASSERT(a_ingress_err_count, err_valid_o == (err_num_o != '0))
 
 endmodule

@@ -15,4 +15,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*err*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*_count*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*pipe_pass*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*snp_owed*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*ingress_*_busy*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/nhn_top.sv" -match "*io_req_credit_o*"

@@ -227,6 +227,9 @@ module nhn_top
   // errors
   logic                                  ingress_err_valid;
   err_t                                  ingress_err;
+  err_num_t                              ingress_err_num;
+  agent_mask_t                           ingress_grant_busy;
+  agent_mask_t                           ingress_req_busy;
   logic                                  trk_err_valid;
   err_t                                  trk_err;
   logic                                  snp_err_valid;
@@ -243,6 +246,7 @@ module nhn_top
       .rst_ni            (rst_ni),
       .init_done_i       (init_done),
       .connected_i       (connected),
+      .req_open_i        (connected),
       .req_valid_i       (req_valid_i),
       .req_flit_i        (req_flit_i),
       .req_credit_o      (req_credit_o),
@@ -273,8 +277,11 @@ module nhn_top
       .trk_drain_count_i (trk_drain_count),
       .class_reserve_i   (class_reserve),
       .aging_threshold_i (aging_threshold),
+      .grant_busy_o      (ingress_grant_busy),
+      .req_busy_o        (ingress_req_busy),
       .err_valid_o       (ingress_err_valid),
-      .err_o             (ingress_err)
+      .err_o             (ingress_err),
+      .err_num_o         (ingress_err_num)
   );
 
   nhn_req_pipe u_req_pipe (

@@ -1,0 +1,249 @@
+`include "nhn_assert.svh"
+
+module nhn_ingress_grant
+  import nhn_cfg_pkg::*;
+  import nhn_pkg::*;
+#(
+    localparam int unsigned CountW = TrkW + 4
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    // classes with a request in the slots that needs a tracker
+    input  logic        [NumClasses-1:0]                 slot_demand_i,
+    // offer register toward P0
+    input  logic                                         offer_take_i,
+    input  logic                                         offer_granted_i,
+    input  class_t                                       offer_class_i,
+    input  logic                                         offer_fire_i,
+    // RetryAck that owes a grant
+    input  logic                                         retry_owes_i,
+    input  agent_t                                       retry_agent_i,
+    input  class_t                                       retry_class_i,
+    // granted flits used or refused, and a granted Evict that completed
+    input  agent_mask_t                                  used_i,
+    input  agent_mask_t                                  lost_i,
+    input  class_t      [ NumAgents-1:0]                 used_class_i,
+    input  logic                                         evict_drop_i,
+    input  class_t                                       evict_class_i,
+    // CreditGrant in the class the ingress orders first
+    input  class_t                                       grant_class_i,
+    output logic        [NumClasses-1:0]                 grant_has_o,
+    output logic                                         grant_fire_o,
+    output logic                                         grant_rsp_valid_o,
+    output rspo_req_t                                    grant_rsp_o,
+    input  agent_mask_t                                  grant_rsp_room_i,
+    // admission for the ingress
+    output logic        [NumClasses-1:0]                 class_ok_o,
+    output logic        [NumClasses-1:0]                 class_ok_after_grant_o,
+    output logic                                         granted_ok_o,
+    output logic        [NumClasses-1:0]                 owed_class_o,
+    output logic        [ NumAgents-1:0][NumClasses-1:0] issued_o,
+    output agent_mask_t                                  grant_busy_o,
+    // tracker accounting
+    input  logic        [        TrkW:0]                 trk_free_count_i,
+    input  logic        [NumClasses-1:0][        TrkW:0] trk_class_count_i,
+    input  logic        [        TrkW:0]                 trk_evict_count_i,
+    input  logic        [        TrkW:0]                 trk_drain_count_i,
+    input  logic        [NumClasses-1:0][        TrkW:0] class_reserve_i
+);
+
+  localparam int unsigned GrantW = TxnW + 1;
+
+  typedef logic [CountW-1:0] count_t;
+  typedef logic [GrantW-1:0] grant_count_t;
+
+  // grants owed to each agent and class, and grants sent but not yet used
+  grant_count_t [ NumAgents-1:0][NumClasses-1:0] owed_q;
+  grant_count_t [ NumAgents-1:0][NumClasses-1:0] issued_q;
+  count_t       [NumClasses-1:0]                 reserved_q;
+  agent_t                                        grant_agent;
+
+  always_comb begin
+    owed_class_o = '0;
+    for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+      grant_busy_o[agent] = 1'b0;
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        issued_o[agent][cls] = (issued_q[agent][cls] != '0);
+        if (owed_q[agent][cls] != '0) begin
+          owed_class_o[cls]   = 1'b1;
+          grant_busy_o[agent] = 1'b1;
+        end
+        if (issued_q[agent][cls] != '0) begin
+          grant_busy_o[agent] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // admission: the eviction reserve is hard, class reservations bind only under demand
+  logic   [NumClasses-1:0] demand;
+  count_t                  evict_need;
+  count_t                  reserved_total;
+  count_t [NumClasses-1:0] class_held;
+  count_t [NumClasses-1:0] shortfall;
+  count_t                  short_total;
+  count_t [NumClasses-1:0] class_need;
+  logic   [NumClasses-1:0] grant_ok;
+  count_t                  drain_count;
+  count_t                  drain_backing;
+  count_t                  drain_backing_after_grant;
+  logic                    offer_take_plain;
+
+  assign demand = owed_class_o | slot_demand_i;
+  assign offer_take_plain = offer_take_i && !offer_granted_i;
+  assign evict_need = (trk_evict_count_i >= (TrkW + 1)'(EvictReserve)) ? '0 :
+      count_t'(EvictReserve) - count_t'(trk_evict_count_i);
+
+  // a grant holds a tracker from its issue until its request takes one
+  always_comb begin
+    reserved_total = '0;
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      reserved_total = reserved_total + reserved_q[cls];
+    end
+  end
+
+  always_comb begin
+    short_total = '0;
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      class_held[cls] = count_t'(trk_class_count_i[cls]) + reserved_q[cls]
+          + count_t'(offer_take_plain && (offer_class_i == class_t'(cls)));
+      shortfall[cls] = '0;
+      if (demand[cls] && (class_held[cls] < count_t'(class_reserve_i[cls]))) begin
+        shortfall[cls] = count_t'(class_reserve_i[cls]) - class_held[cls];
+      end
+      short_total = short_total + shortfall[cls];
+    end
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      class_need[cls] = evict_need + short_total - shortfall[cls] + reserved_total
+          + count_t'(offer_take_plain);
+      class_ok_o[cls] = count_t'(trk_free_count_i) + drain_backing > class_need[cls];
+      class_ok_after_grant_o[cls] = count_t'(trk_free_count_i) + drain_backing_after_grant
+          > (class_need[cls] + count_t'(1));
+      grant_ok[cls] = count_t'(trk_free_count_i) + drain_count > class_need[cls];
+    end
+  end
+
+  // grants also count trackers that wait only for memory data and CompAck, because a grant
+  // held on a free tracker idles it for the whole resend. A new request may take a free
+  // tracker only beyond the grants that the draining trackers do not cover.
+  assign drain_count = count_t'(trk_drain_count_i);
+  assign drain_backing = (drain_count < reserved_total) ? drain_count : reserved_total;
+  assign drain_backing_after_grant = (drain_count < (reserved_total + count_t'(1))) ?
+      drain_count : (reserved_total + count_t'(1));
+
+  // a granted request needs only a free tracker outside the eviction reserve
+  assign granted_ok_o = count_t'(trk_free_count_i) > (evict_need + count_t'(offer_take_i));
+
+  // round robin over agents inside a class
+  agent_mask_t [NumClasses-1:0] grant_req;
+  agent_mask_t [NumClasses-1:0] grant_gnt;
+  agent_t      [NumClasses-1:0] grant_idx;
+  logic        [NumClasses-1:0] grant_gnt_valid;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+        grant_req[cls][agent] = (owed_q[agent][cls] != '0) && grant_rsp_room_i[agent];
+      end
+      grant_has_o[cls] = (grant_req[cls] != '0) && grant_ok[cls];
+    end
+  end
+
+  for (genvar cls = 0; cls < NumClasses; cls++) begin : g_grant_arb
+    nhn_rr_arb #(
+        .Width(NumAgents)
+    ) u_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (grant_req[cls]),
+        .advance_i(grant_fire_o && (grant_class_i == class_t'(cls))),
+        .gnt_o    (grant_gnt[cls]),
+        .idx_o    (grant_idx[cls]),
+        .valid_o  (grant_gnt_valid[cls])
+    );
+  end
+
+  assign grant_fire_o = (grant_has_o != '0);
+  assign grant_agent  = grant_idx[grant_class_i];
+
+  always_comb begin
+    grant_rsp_o             = '0;
+    grant_rsp_o.agent       = grant_agent;
+    grant_rsp_o.flit.opcode = RSPO_CREDIT_GRANT;
+    grant_rsp_o.flit.qos    = grant_class_i;
+  end
+
+  assign grant_rsp_valid_o = grant_fire_o;
+
+  // owed and issued grants
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q   <= '0;
+      issued_q <= '0;
+    end else begin
+      for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+        for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+          owed_q[agent][cls] <= owed_q[agent][cls]
+              + grant_count_t'(retry_owes_i && (retry_agent_i == agent_t'(agent))
+                               && (retry_class_i == class_t'(cls)))
+              - grant_count_t'(grant_fire_o && (grant_agent == agent_t'(agent))
+                               && (grant_class_i == class_t'(cls)));
+          issued_q[agent][cls] <= issued_q[agent][cls]
+              + grant_count_t'(grant_fire_o && (grant_agent == agent_t'(agent))
+                               && (grant_class_i == class_t'(cls)))
+              - grant_count_t'(used_i[agent] && (used_class_i[agent] == class_t'(cls)));
+        end
+      end
+    end
+  end
+
+  // trackers held for grants
+  count_t [NumClasses-1:0] reserve_drop;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      reserve_drop[cls] = count_t'(offer_fire_i && offer_take_i && offer_granted_i
+                                   && (offer_class_i == class_t'(cls)));
+      reserve_drop[cls] = reserve_drop[cls]
+          + count_t'(evict_drop_i && (evict_class_i == class_t'(cls)));
+      for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+        if (lost_i[agent] && (used_class_i[agent] == class_t'(cls))) begin
+          reserve_drop[cls] = reserve_drop[cls] + count_t'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        reserved_q[cls] <= reserved_q[cls]
+            + count_t'(grant_fire_o && (grant_class_i == class_t'(cls))) - reserve_drop[cls];
+      end
+    end
+  end
+
+  logic unused_arb;
+
+  assign unused_arb = ^{grant_gnt, grant_gnt_valid};
+
+  // checks
+  `NHN_ASSERT_NEVER(a_grant_no_room, grant_rsp_valid_o && !grant_rsp_room_i[grant_rsp_o.agent])
+  `NHN_ASSERT_NEVER(a_grant_owed_overflow,
+                    retry_owes_i && (owed_q[retry_agent_i][retry_class_i] == '1))
+  `NHN_ASSERT_NEVER(a_grant_class_idle, grant_fire_o && !grant_has_o[grant_class_i])
+  `NHN_ASSERT(a_grant_lost_used, (lost_i & ~used_i) == '0)
+  `NHN_ASSERT(a_grant_reserve_held, reserved_total <= count_t'(NumTrackers))
+
+  for (genvar cls = 0; cls < NumClasses; cls++) begin : g_reserve_check
+    `NHN_ASSERT(a_grant_reserve_drop, reserve_drop[cls] <= reserved_q[cls])
+  end
+
+  for (genvar agent = 0; agent < NumAgents; agent++) begin : g_used_check
+    `NHN_ASSERT_NEVER(a_grant_used_issued,
+                      used_i[agent] && (issued_q[agent][used_class_i[agent]] == '0))
+  end
+
+endmodule

@@ -138,7 +138,5 @@ Each line names what fails or is missing and why.
 - `.ci/run` took 18 minutes on an 8-core machine (four jobs), 16 of them building and
   running the 27 CI mutants one Verilator build each, against an aim of ten minutes.
   On a 2-core machine it will take longer.
-- nhn_ingress holds about 630 lines of logic, past the 600-line split guideline, and
-  repeats its class-selection loop for offers and grants.
 - The protocol model is cut down to finish within five minutes (doc/models.rst lists
   what it leaves out).
