@@ -232,6 +232,8 @@ module nhn_top
   logic                                  ingress_err_valid;
   err_t                                  ingress_err;
   err_num_t                              ingress_err_num;
+  agent_mask_t                           ingress_grant_busy;
+  agent_mask_t                           ingress_req_busy;
   logic                                  trk_err_valid;
   err_t                                  trk_err;
   err_num_t                              trk_err_num;
@@ -256,6 +258,7 @@ module nhn_top
       .rst_ni            (rst_ni),
       .init_done_i       (init_done),
       .connected_i       (port_connected),
+      .req_open_i        (req_open),
       .req_valid_i       (req_valid_i),
       .req_flit_i        (req_flit_i),
       .req_credit_o      (req_credit_o),
@@ -286,8 +289,11 @@ module nhn_top
       .trk_drain_count_i (trk_drain_count),
       .class_reserve_i   (class_reserve),
       .aging_threshold_i (aging_threshold),
+      .grant_busy_o      (ingress_grant_busy),
+      .req_busy_o        (ingress_req_busy),
       .err_valid_o       (ingress_err_valid),
-      .err_o             (ingress_err)
+      .err_o             (ingress_err),
+      .err_num_o         (ingress_err_num)
   );
 
   nhn_req_pipe u_req_pipe (
@@ -562,13 +568,7 @@ module nhn_top
     assign trk_src[trk] = trk_route[trk].src;
   end
 
-  // The ingress reports one error per cycle and nothing of its slots and grants yet, so
-  // requests from a disconnecting agent are still accepted until it does.
-  assign ingress_err_num = err_num_t'(ingress_err_valid);
-  assign ingress_busy = '0;
-
-  logic unused_req_open;
-  assign unused_req_open                  = ^req_open;
+  assign ingress_busy                     = ingress_grant_busy | ingress_req_busy;
 
   assign unit_err_valid[ERR_UNIT_INGRESS] = ingress_err_valid;
   assign unit_err_valid[ERR_UNIT_RSP_IN]  = rsp_in_err_valid;

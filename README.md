@@ -133,11 +133,6 @@ Each line names what fails or is missing and why.
 - Far atomics and the I/O-coherent port are not built. Their rules are in
   doc/interface.rst and their review cases (R3, R5 for atomics, R8, S2, S5) have
   planned tests only.
-- Step 1 of a disconnect is not in force yet: the ingress does not yet take the
-  request gate or report its slots and grants to the control unit, so a request
-  without a grant from a disconnecting agent is still accepted, and the ingress counts
-  at most one error per cycle. Software that quiesces the agent first, as the
-  specification requires, is not affected.
 - The control unit is tested by its own bench (registers, error log, connect and
   disconnect sequencing against a modelled pipeline and activity). Top-level tests of
   disconnect with the SF sweep, review cases R6, R7 and S4, are still to run.
@@ -150,7 +145,5 @@ Each line names what fails or is missing and why.
 - `.ci/run` took 18 minutes on an 8-core machine (four jobs), 16 of them building and
   running the 27 CI mutants one Verilator build each, against an aim of ten minutes.
   On a 2-core machine it will take longer.
-- nhn_ingress holds about 630 lines of logic, past the 600-line split guideline, and
-  repeats its class-selection loop for offers and grants.
 - The protocol model is cut down to finish within five minutes (doc/models.rst lists
   what it leaves out).
