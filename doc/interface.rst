@@ -1017,11 +1017,12 @@ Connect and disconnect
 ----------------------
 
 After reset every agent is connected. Setting an agent's bit in ``CONNECT_CTRL``
-connects a disconnected agent: in the next cycle ``CONNECT_STATUS`` is set, the home
-starts returning its REQ, RSP_IN and DAT_IN credits from zero, one per cycle, and
-counts its SNP, RSP_OUT and DAT_OUT credits from zero. Software quiesces and flushes
-an agent before it clears the bit. Disconnect then proceeds in this order, and
-``CONNECT_BUSY`` is set from the write until the last step:
+connects a disconnected agent. In the cycle after the access cycle of the write
+``CONNECT_STATUS`` is set, and from then on the home returns the agent's REQ, RSP_IN
+and DAT_IN credits from zero, one per cycle, and counts its SNP, RSP_OUT and DAT_OUT
+credits from zero. Software quiesces and flushes an agent before it clears the bit.
+Disconnect then proceeds in this order, and ``CONNECT_BUSY`` is set from the write
+until the last step:
 
 #. Requests from the agent that hold no grant receive an error completion and are
    logged as ``ERR_DISCONNECTED``. A grant that is owed or issued counts as an
@@ -1042,7 +1043,8 @@ an agent before it clears the bit. Disconnect then proceeds in this order, and
 #. Every credit counter the home keeps for the agent is cleared, and
    ``CONNECT_STATUS`` and ``CONNECT_BUSY`` are cleared.
 
-The agent must answer snoops until step 4, which a flushed agent does with a miss.
+The agent must answer every snoop it receives before step 5, which a flushed agent
+does with a miss.
 ``HOME_STATUS[1]`` is set while a sweep is in progress. A sweep pass waits at most
 three cycles for other passes before it takes the pipeline, so a sweep takes between
 one and about four cycles per SF set (8192 or 2048 sets), and it passes no set that

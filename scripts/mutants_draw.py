@@ -111,6 +111,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--add", action="store_true",
                         help="append rows to an existing table instead of refusing")
+    parser.add_argument("--files", nargs="+", default=[],
+                        help="draw only from these files, for a unit's share when it lands")
     args = parser.parse_args()
 
     existing = []
@@ -123,6 +125,8 @@ def main():
     candidates = {}
     sources = {}
     for path in sorted(pathlib.Path("rtl/core").glob("*.sv")):
+        if args.files and str(path) not in args.files:
+            continue
         sources[str(path)] = path.read_text()
         for number, code in body_lines(path):
             if (str(path), str(number)) in taken or not applicable(code, sources[str(path)]):

@@ -489,7 +489,7 @@ module nhn_ctrl_tb;
 
     // staggered: agent 3 ends step 2 during agent 1's sweep and waits for the next
     ingress_busy <= agent_mask_t'(8);
-    set_ctrl(agent_mask_t'(4'b0000));
+    set_ctrl(~agent_mask_t'(4'b1111));
     repeat (6) @(posedge clk);
     expect_eq("first batch", longint'(walk_remove), 2);
     if (!walk_absent[0] || !walk_absent[2] || walk_absent[3])
@@ -502,19 +502,19 @@ module nhn_ctrl_tb;
     expect_eq("second batch", longint'(walk_remove), 8);
     wait_status(3, 0, sweep_limit);
     expect_eq("two sweeps", sweeps_done - sweeps_at_start, 2);
-    reg_check(RegConnectStatus, 32'd0, "every agent of the four disconnected");
+    reg_check(RegConnectStatus, agents_word(~agent_mask_t'(4'b1111)), "agents 0 to 3 disconnected");
 
     // connect requested in mid-disconnect waits for it to end
-    set_ctrl(agent_mask_t'(4'b1111));
+    set_ctrl('1);
     repeat (4) @(posedge clk);
-    set_ctrl(agent_mask_t'(4'b1110));
+    set_ctrl(~agent_mask_t'(1));
     repeat (6) @(posedge clk);
-    set_ctrl(agent_mask_t'(4'b1111));
+    set_ctrl('1);
     reg_check(RegConnectBusy, 32'd1, "agent 0 busy");
     wait_status(0, 0, sweep_limit);
     @(posedge clk);
     wait_status(0, 1, 4);
-    reg_check(RegConnectStatus, 32'hF, "reconnected after the disconnect ended");
+    reg_check(RegConnectStatus, agents_word('1), "reconnected after the disconnect ended");
   endtask
 
   task automatic test_connect_start();
