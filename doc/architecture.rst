@@ -152,9 +152,13 @@ reserve keeps the reserve from idling while evictions are running.
 
 A request that fails the rule, and an Evict that must chain when no tracker is
 free, is answered with RetryAck and leaves its slot. The ingress then owes that
-agent one grant of the request's class. Grants are chosen in the same class and
-aging order as requests, round robin over agents within a class, and at most one
-RetryAck and one CreditGrant leave the ingress per cycle. Each agent has a
+agent one grant of the request's class. Grants are chosen by the same class
+order as requests, round robin over agents within a class, and at most one
+RetryAck and one CreditGrant leave the ingress per cycle. Requests and grants
+keep separate ages, because an Evict or a new request of a class entering the
+pipeline says nothing about how long that class has owed a grant. Promoted
+classes take turns through a pointer that moves past each promoted class served,
+so a low aging threshold on one class cannot hold off another promoted class. Each agent has a
 two-entry RetryAck queue and a two-entry CreditGrant queue in ``nhn_rsp_out``,
 and the ingress sends only while the queue has room.
 

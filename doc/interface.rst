@@ -768,21 +768,89 @@ by that tracker.
 Retry and credit grants
 -----------------------
 
-Classes are chosen highest first, round robin inside a class. A class that has
-waited longer than its aging threshold (in cycles) is served before higher
-classes. A request refused for lack of a tracker receives RetryAck with its class,
-and the home owes that agent a grant for that class. Grants are sent as
-CreditGrant with the class, in the same order, when a tracker can be given. The
-agent resends the request with ``granted`` set. A granted request is never
-refused again, so no requester is retried twice for one grant.
+Classes are chosen highest first, round robin inside a class. A request refused
+for lack of a tracker receives RetryAck with its ``txn_id`` and class, and the
+home owes that agent a grant for that class. Grants are sent as CreditGrant with
+the class when a tracker can be given to it, round robin over the agents owed a
+grant of that class. The agent resends the request with ``granted`` set. A
+granted request is never refused again, so no requester is retried twice for one
+grant. An agent must never resend a retried request without a CreditGrant, and
+each resend uses exactly one grant of its class. CreditGrant carries only the
+class, so the agent may use it for any retried request of that class.
 
-RetryAck carries the request's ``txn_id`` and class. CreditGrant carries only
-the class, so the agent may use it for any retried request of that class. A grant
-is issued when a tracker can be given to that class, and the tracker is held for
-the granted request, which waits in its slot if the tracker has not freed yet.
-An Evict that cannot complete without a tracker and finds none free is retried
-in the same way. A request with ``granted`` set for which no grant of its class is
-outstanding is dropped and logged as ``ERR_NO_CREDIT``.
+A grant holds a tracker from its issue until the granted request takes one, and
+the granted request waits in its slot if that tracker has not freed yet. An
+Evict that cannot complete without a tracker and finds none free is retried in
+the same way. A request with ``granted`` set for which no grant of its class is
+outstanding is dropped and logged as ``ERR_NO_CREDIT``. I/O line operations are
+never retried. They wait in the I/O slots until a tracker can be given.
+
+Reservations and aging
+~~~~~~~~~~~~~~~~~~~~~~
+
+A class holds the trackers of its running requests and the grants issued to it
+and not yet used. It has demand while a request of that class waits in the
+request slots or a grant of that class is owed. ``CLASS_RESERVE`` binds only under
+demand. A class without demand reserves nothing, and a class that is busy alone
+can hold every tracker outside the eviction reserve. While a class with demand
+holds fewer trackers than its reservation, no other class is given a tracker or a
+grant that would leave fewer free trackers than that shortfall.
+
+Requests and grants age separately. The request age of a class counts the cycles
+in which it has a request waiting in the slots and none of its requests enters
+the pipeline. The grant age counts the cycles in which the class owes a grant and
+receives none. A class whose age has reached its ``AGING_THRESHOLD`` is promoted
+and is served ahead of every class that is not promoted. Promoted classes are
+served in turn, so a promoted class waits for at most ``NumClasses`` - 1 grants
+(or pipeline entries) of other promoted classes.
+
+Grant bound
+~~~~~~~~~~~
+
+The bound is stated in terms of these quantities.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Symbol
+     - Meaning
+   * - N
+     - ``NumAgents`` (16 in the large build, 4 in the small)
+   * - K
+     - ``NumClasses`` (4)
+   * - T\ :sub:`c`
+     - ``AGING_THRESHOLD`` of class c, in cycles
+   * - R\ :sub:`c`
+     - ``CLASS_RESERVE`` of class c
+   * - H
+     - The longest tracker hold time seen in the run, taken as the longest time
+       from a request flit accepted by the home to the end of its transaction
+       (its CompAck, or its last response or data when it has no CompAck)
+   * - S
+     - The longest time in the run from a CreditGrant to the resent request
+       that uses it
+
+These rules hold while every agent sinks its RSP_OUT and DAT_OUT traffic and
+resends within S.
+
+* An agent owed grants of class c receives its next grant of class c after at
+  most N - 1 grants of class c to other agents.
+* A class that owes a grant receives one within T\ :sub:`c` + 2 (H + S)
+  cycles. It is promoted after T\ :sub:`c` cycles, and every tracker held at that
+  moment frees within H + S cycles.
+* A class with R\ :sub:`c` of at least 1 receives at least R\ :sub:`c` grants in
+  every 2 (H + S) cycles in which it owes grants, whatever the load of the other
+  classes and whatever T\ :sub:`c`.
+* A retried request of class c therefore receives its CreditGrant within
+  B\ :sub:`c` cycles of its RetryAck, where B\ :sub:`c` = N (T\ :sub:`c` + 2 (H + S)).
+  When R\ :sub:`c` is at least 1, B\ :sub:`c` is also at most
+  2 ceil(N / R\ :sub:`c`) (H + S), and the smaller value applies.
+* The granted request completes within B\ :sub:`c` + S + H cycles of its
+  RetryAck.
+
+No class starves while a higher class is busy, because each of the bounds
+above is independent of the load of the other classes.
 
 Memory port
 -----------

@@ -64,19 +64,21 @@ module nhn_ingress
   typedef logic [SlotIdxW-1:0] slot_idx_t;
   typedef logic [CreditW-1:0] credit_t;
 
-  // highest class first, except that a promoted class goes ahead of every other
+  // highest class first, except that promoted classes go ahead, in turn from first
   function automatic class_t pick_class(logic [NumClasses-1:0] class_has,
-                                        logic [NumClasses-1:0] promoted);
+                                        logic [NumClasses-1:0] promoted, class_t first);
     class_t pick;
+    class_t cls;
     pick = '0;
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      if (class_has[cls]) begin
-        pick = class_t'(cls);
+    for (int unsigned rank = 0; rank < NumClasses; rank++) begin
+      if (class_has[rank]) begin
+        pick = class_t'(rank);
       end
     end
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+    for (int unsigned step = NumClasses; step > 0; step--) begin
+      cls = first + class_t'(step - 1);
       if (class_has[cls] && promoted[cls]) begin
-        pick = class_t'(cls);
+        pick = cls;
       end
     end
     return pick;
@@ -330,15 +332,19 @@ module nhn_ingress
     end
   end
 
-  // class order, the same for offers and grants
+  // class order, the same for offers and grants, each with its own age
   logic   [NumClasses-1:0][AgeW-1:0] age_q;
+  logic   [NumClasses-1:0][AgeW-1:0] grant_age_q;
   logic   [NumClasses-1:0]           waiting;
   logic   [NumClasses-1:0]           class_promoted;
+  logic   [NumClasses-1:0]           grant_promoted;
+  class_t                            offer_first_q;
+  class_t                            grant_first_q;
   logic                              sel_valid;
   class_t                            sel_class;
 
   always_comb begin
-    waiting = owed_class;
+    waiting = '0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       if (slot_valid_q[slot] && !slot_wait_q[slot]) begin
         waiting[slot_req_q[slot].qos] = 1'b1;
@@ -346,12 +352,13 @@ module nhn_ingress
     end
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       class_promoted[cls] = waiting[cls] && (age_q[cls] >= aging_threshold_i[cls]);
+      grant_promoted[cls] = owed_class[cls] && (grant_age_q[cls] >= aging_threshold_i[cls]);
     end
   end
 
   assign sel_valid   = (offer_has != '0);
-  assign sel_class   = pick_class(offer_has, class_promoted);
-  assign grant_class = pick_class(grant_has, class_promoted);
+  assign sel_class   = pick_class(offer_has, class_promoted, offer_first_q);
+  assign grant_class = pick_class(grant_has, grant_promoted, grant_first_q);
 
   // RetryAck to a request refused a tracker, or to an Evict that bounced
   slot_mask_t retry_cand;
@@ -506,18 +513,31 @@ module nhn_ingress
   assign new_slot_o      = slot_local[offer_slot_q];
   assign new_needs_trk_o = offer_needs_trk_q;
 
-  // aging
+  // aging, and the turn among promoted classes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      age_q <= '0;
+      age_q         <= '0;
+      grant_age_q   <= '0;
+      offer_first_q <= '0;
+      grant_first_q <= '0;
     end else begin
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-        if (!waiting[cls] || (offer_fire && (offer_req_q.qos == class_t'(cls)))
-            || (grant_fire && (grant_class == class_t'(cls)))) begin
+        if (!waiting[cls] || (offer_fire && (offer_req_q.qos == class_t'(cls)))) begin
           age_q[cls] <= '0;
         end else if (age_q[cls] != '1) begin
           age_q[cls] <= age_q[cls] + AgeW'(1);
         end
+        if (!owed_class[cls] || (grant_fire && (grant_class == class_t'(cls)))) begin
+          grant_age_q[cls] <= '0;
+        end else if (grant_age_q[cls] != '1) begin
+          grant_age_q[cls] <= grant_age_q[cls] + AgeW'(1);
+        end
+      end
+      if (load_offer && class_promoted[sel_class]) begin
+        offer_first_q <= sel_class + class_t'(1);
+      end
+      if (grant_fire && grant_promoted[grant_class]) begin
+        grant_first_q <= grant_class + class_t'(1);
       end
     end
   end
@@ -657,5 +677,8 @@ module nhn_ingress
                     retry_rsp_valid_o && !retry_rsp_room_i[retry_rsp_o.agent])
   `NHN_ASSERT_NEVER(a_ingress_retry_offered, retry_fire && load_offer && (sel_slot == retry_slot))
   `NHN_ASSERT(a_ingress_err_count, err_valid_o == (err_num_o != '0))
+
+  `NHN_STATIC_ASSERT(g_class_turn_check, NumClasses == (1 << ClassW),
+                     "the promoted-class turn wraps through the class field")
 
 endmodule
