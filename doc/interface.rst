@@ -949,7 +949,7 @@ read-only register is ignored and completes without PSLVERR.
      - ``HOME_STATUS``
      - RO
      - 0
-     - [0] the SF initialization walk has ended, [1] a disconnect sweep is in progress
+     - [0] the SF initialization walk has ended, [1] a disconnect sweep, or the drain after it, is in progress
    * - 0x010
      - ``CONNECT_CTRL``
      - RW
@@ -1112,11 +1112,10 @@ until the last step:
    ``CONNECT_STATUS`` and ``CONNECT_BUSY`` are cleared.
 
 The agent must answer every snoop it receives before step 5, which a flushed agent
-does with a miss.
-``HOME_STATUS[1]`` is set while a sweep is in progress. A sweep pass waits at most
-three cycles for other passes before it takes the pipeline, so a sweep takes between
-one and about four cycles per SF set (8192 or 2048 sets), and it passes no set that
-an older pass is still changing.
+does with a miss. ``HOME_STATUS[1]`` is set from the start of a sweep to the end of
+step 5. A sweep pass waits at most three cycles for other passes before it takes the
+pipeline, so a sweep takes between one and about four cycles per SF set (8192 or 2048
+sets), and it passes no set that an older pass is still changing.
 
 A disconnected agent holds no credit on either side. It must clear its own counters
 when it is disconnected, so a later connect starts both sides from zero and offers
