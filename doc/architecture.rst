@@ -252,11 +252,13 @@ and the pending interrupt in the next cycle, which keeps the six-input sum and t
 ``UP`` when its ``CONNECT_CTRL`` bit clears, which closes the agent's requests
 without a grant in the ingress. It waits in ``REFUSE`` until the registered activity
 of the agent is clear (no tracker whose source is the agent, no REQ slot or grant in
-the ingress, no snoop response owed) and then in ``READY`` for the engine. The engine
+the ingress, no snoop response owed, no RSP_OUT message queued) and then in ``READY`` for the engine. The engine
 takes every ready agent as one batch, issues one sweep pass per set, and then drops
 the batch from the snoop target mask. It keeps a copy of the trackers live at that
-moment and waits until those have freed and the batch owes no snoop response, which
-covers data that an agent sends after its snoop response. It then closes the
+moment and waits until those have freed, the batch owes no snoop response and no
+RSP_OUT message is queued for it. The copy covers data that an agent sends after its
+snoop response, and the queue check an error completion for a request sent during the
+sweep. It then closes the
 batch's ports, which clears every credit counter for them. The pair-vector rule uses
 the batch and the agents already disconnected, both read live, so an agent that
 connects during a sweep keeps its pair bits from then on.

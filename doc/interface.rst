@@ -1096,7 +1096,8 @@ until the last step:
    logged as ``ERR_DISCONNECTED``. A grant that is owed or issued counts as an
    outstanding transaction, so grants are still issued and honoured.
 #. The home waits until the agent has no request in its REQ buffer, no grant owed or
-   issued, no live transaction and no snoop response owed.
+   issued, no live transaction, no snoop response owed and no RSP_OUT message waiting
+   for it.
 #. The SF is swept. One sweep pass per set enters the request pipeline between
    other passes, so traffic continues, and it rewrites every way of the set. The
    agent is removed from pointer and exact-vector entries, and an entry left without
@@ -1106,8 +1107,9 @@ until the last step:
    end step 2 together share one sweep, and an agent that ends it during a sweep
    waits for the next.
 #. The agent is removed from the target set of every new snoop. The home waits
-   until no snoop to it is pending or unanswered and every transaction that was live
-   when it was removed has completed, so no data from the agent is still due.
+   until no snoop to it is pending or unanswered, every transaction that was live
+   when it was removed has completed, so no data from the agent is still due, and no
+   RSP_OUT message waits for it.
 #. Every credit counter the home keeps for the agent is cleared, and
    ``CONNECT_STATUS`` and ``CONNECT_BUSY`` are cleared.
 

@@ -15,6 +15,7 @@ module nhn_connect
     input  trk_mask_t                     trk_free_i,
     input  agent_mask_t                   ingress_busy_i,
     input  agent_mask_t                   snp_owed_i,
+    input  agent_mask_t                   rsp_out_busy_i,
     // gates per agent
     output agent_mask_t                   port_connected_o,
     output agent_mask_t                   req_open_o,
@@ -36,6 +37,7 @@ module nhn_connect
   agent_mask_t owner_q;
   agent_mask_t ingress_busy_q;
   agent_mask_t owed_q;
+  agent_mask_t rsp_out_busy_q;
   agent_mask_t quiet;
 
   always_comb begin
@@ -54,14 +56,16 @@ module nhn_connect
       owner_q        <= '0;
       ingress_busy_q <= '0;
       owed_q         <= '0;
+      rsp_out_busy_q <= '0;
     end else begin
       owner_q        <= trk_owner;
       ingress_busy_q <= ingress_busy_i;
       owed_q         <= snp_owed_i;
+      rsp_out_busy_q <= rsp_out_busy_i;
     end
   end
 
-  assign quiet = ~owner_q & ~ingress_busy_q & ~owed_q;
+  assign quiet = ~owner_q & ~ingress_busy_q & ~owed_q & ~rsp_out_busy_q;
 
   // sweep engine, one batch of agents at a time
   sweep_state_e                 sweep_q;
@@ -99,7 +103,9 @@ module nhn_connect
       SWEEP_MASK: sweep_d = SWEEP_SNAP;
       SWEEP_SNAP: sweep_d = SWEEP_DRAIN;
       SWEEP_DRAIN: begin
-        if ((drain_q == '0) && ((owed_q & batch_q) == '0)) begin
+        // an error completion for a request sent during the sweep must leave before the
+        // ports close, or it would reach the agent after a reconnect
+        if ((drain_q == '0) && (((owed_q | rsp_out_busy_q) & batch_q) == '0)) begin
           sweep_d = SWEEP_CLEAR;
         end
       end

@@ -29,6 +29,7 @@ module nhn_ctrl
     input  trk_mask_t                             trk_free_i,
     input  agent_mask_t                           ingress_busy_i,
     input  agent_mask_t                           snp_owed_i,
+    input  agent_mask_t                           rsp_out_busy_i,
     // gates per agent
     output agent_mask_t                           port_connected_o,
     output agent_mask_t                           req_open_o,
@@ -116,6 +117,7 @@ module nhn_ctrl
       .trk_free_i       (trk_free_i),
       .ingress_busy_i   (ingress_busy_i),
       .snp_owed_i       (snp_owed_i),
+      .rsp_out_busy_i   (rsp_out_busy_i),
       .port_connected_o (port_connected_o),
       .req_open_o       (req_open_o),
       .snoop_connected_o(snoop_connected_o),

@@ -26,7 +26,9 @@ module nhn_rsp_out
     // RSP_OUT channel
     output agent_mask_t                 rspo_valid_o,
     output rspo_flit_t  [NumAgents-1:0] rspo_flit_o,
-    input  agent_mask_t                 rspo_credit_i
+    input  agent_mask_t                 rspo_credit_i,
+    // agents with a message waiting
+    output agent_mask_t                 busy_o
 );
 
   agent_mask_t trk_push;
@@ -60,7 +62,8 @@ module nhn_rsp_out
         .grant_flit_i(grant_rsp_i.flit),
         .grant_room_o(grant_rsp_room_o[agent_idx]),
         .rspo_valid_o(rspo_valid_o[agent_idx]),
-        .rspo_flit_o (rspo_flit_o[agent_idx])
+        .rspo_flit_o (rspo_flit_o[agent_idx]),
+        .busy_o      (busy_o[agent_idx])
     );
   end
 

@@ -28,7 +28,9 @@ module nhn_rsp_out_port
     output logic       grant_room_o,
     // RSP_OUT channel of this agent
     output logic       rspo_valid_o,
-    output rspo_flit_t rspo_flit_o
+    output rspo_flit_t rspo_flit_o,
+    // a message waits for this agent
+    output logic       busy_o
 );
 
   // response sources
@@ -131,6 +133,7 @@ module nhn_rsp_out_port
   assign source_ready[SrcRetry] = !retry_empty;
   assign source_ready[SrcGrant] = !grant_empty;
   assign has_credit = (credit_q != '0);
+  assign busy_o = (source_ready != '0);
 
   nhn_rr_arb #(
       .Width(NumSources)

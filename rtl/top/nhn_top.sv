@@ -123,6 +123,7 @@ module nhn_top
   agent_mask_t                           req_open;
   agent_mask_t                           snoop_connected;
   agent_mask_t                           ingress_busy;
+  agent_mask_t                           rsp_out_busy;
   logic        [ NumClasses-1:0][TrkW:0] class_reserve;
   logic        [ NumClasses-1:0][   7:0] aging_threshold;
   logic                                  walk_valid;
@@ -457,7 +458,8 @@ module nhn_top
       .grant_rsp_room_o  (grant_rsp_room),
       .rspo_valid_o      (rspo_valid_o),
       .rspo_flit_o       (rspo_flit_o),
-      .rspo_credit_i     (rspo_credit_i)
+      .rspo_credit_i     (rspo_credit_i),
+      .busy_o            (rsp_out_busy)
   );
 
   nhn_data_path u_data_path (
@@ -611,6 +613,7 @@ module nhn_top
       .trk_free_i       (trk_free),
       .ingress_busy_i   (ingress_busy),
       .snp_owed_i       (snp_owed),
+      .rsp_out_busy_i   (rsp_out_busy),
       .port_connected_o (port_connected),
       .req_open_o       (req_open),
       .snoop_connected_o(snoop_connected),

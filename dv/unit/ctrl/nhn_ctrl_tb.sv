@@ -29,6 +29,7 @@ module nhn_ctrl_tb;
   trk_mask_t                             trk_free;
   agent_mask_t                           ingress_busy;
   agent_mask_t                           snp_owed;
+  agent_mask_t                           rsp_out_busy;
 
   // outputs
   agent_mask_t                           port_connected;
@@ -64,6 +65,7 @@ module nhn_ctrl_tb;
       .trk_free_i       (trk_free),
       .ingress_busy_i   (ingress_busy),
       .snp_owed_i       (snp_owed),
+      .rsp_out_busy_i   (rsp_out_busy),
       .port_connected_o (port_connected),
       .req_open_o       (req_open),
       .snoop_connected_o(snoop_connected),
@@ -210,6 +212,7 @@ module nhn_ctrl_tb;
     trk_free <= '0;
     ingress_busy <= '0;
     snp_owed <= '0;
+    rsp_out_busy <= '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
   endtask
@@ -436,8 +439,11 @@ module nhn_ctrl_tb;
       if (walk_valid) fail("sweep started with agent 1 still busy");
     end
     ingress_busy <= '0;
+    rsp_out_busy <= agent_mask_t'(1) << 1;
     repeat (20) @(posedge clk);
     snp_owed <= '0;
+    repeat (20) @(posedge clk);
+    rsp_out_busy <= '0;
     repeat (20) @(posedge clk);
     if (walk_valid) fail("sweep started with a transaction of agent 1 live");
 
@@ -461,10 +467,14 @@ module nhn_ctrl_tb;
     snp_owed <= '0;
     repeat (20) @(posedge clk);
     if (!port_connected[1]) fail("agent 1 ports closed while a live tracker may bring its data");
+    rsp_out_busy <= agent_mask_t'(1) << 1;
     trk_free <= trk_mask_t'(1) << other;
     trk_busy <= '0;
     @(posedge clk);
     trk_free <= '0;
+    repeat (20) @(posedge clk);
+    if (!port_connected[1]) fail("agent 1 ports closed with a response waiting for it");
+    rsp_out_busy <= '0;
     wait_status(1, 0, 10);
     reg_check(RegConnectStatus, agents_word(~(agent_mask_t'(1) << 1)), "agent 1 disconnected");
     reg_check(RegConnectBusy, 32'd0, "CONNECT_BUSY after disconnect");
