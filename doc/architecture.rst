@@ -248,20 +248,24 @@ first report by unit order and the sum, and updates the log, the saturating coun
 and the pending interrupt in the next cycle, which keeps the six-input sum and the
 16-bit count in separate cycles.
 
-``nhn_connect`` keeps one link state per agent and one sweep engine. A link leaves
-``UP`` when its ``CONNECT_CTRL`` bit clears, which closes the agent's requests
-without a grant in the ingress. It waits in ``REFUSE`` until the registered activity
-of the agent is clear (no tracker whose source is the agent, no REQ slot or grant in
-the ingress, no snoop response owed, no RSP_OUT message queued) and then in ``READY`` for the engine. The engine
-takes every ready agent as one batch, issues one sweep pass per set, and then drops
-the batch from the snoop target mask. It keeps a copy of the trackers live at that
-moment and waits until those have freed, the batch owes no snoop response and no
-RSP_OUT message is queued for it. The copy covers data that an agent sends after its
-snoop response, and the queue check an error completion for a request sent during the
-sweep. It then closes the
-batch's ports, which clears every credit counter for them. The pair-vector rule uses
-the batch and the agents already disconnected, both read live, so an agent that
-connects during a sweep keeps its pair bits from then on.
+``nhn_connect`` keeps one link state per agent and one set counter for the sweep
+passes. A link leaves ``UP`` when its ``CONNECT_CTRL`` bit clears, which closes the
+agent's requests without a grant in the ingress. It waits in ``REFUSE`` until the
+registered activity of the agent is clear (no tracker whose source is the agent, no REQ
+slot or grant in the ingress, no snoop response owed, no RSP_OUT message queued). It
+then joins the sweep in ``SWEEP``, noting the set before the counter's next one as its
+last, and is removed by every pass from then on. Passes run while any agent sweeps,
+so an agent that joins late shares them and leaves after one full turn of the counter.
+After its last pass the agent leaves the snoop target mask (``MASK``), and in the next
+cycle (``SNAP``) the trackers live then are added to a shared copy. In ``DRAIN`` it
+waits until that copy has freed, it owes no snoop response and no RSP_OUT message is
+queued for it. The copy covers data that an agent sends after its snoop response, and
+the queue check an error completion for a request sent during the sweep. Its ports
+then close (``DOWN``), which clears every credit counter for it. An agent stays in the
+removal mask until then, because its last pass reads the mask at P3, three cycles after
+it left P0. The pair-vector rule uses the agents being removed and those already
+disconnected, both read live, so an agent that connects during a sweep keeps its pair
+bits from then on.
 
 Budgets
 -------

@@ -1103,9 +1103,10 @@ until the last step:
    agent is removed from pointer and exact-vector entries, and an entry left without
    a holder becomes I. A pointer entry that loses ``ptr0`` becomes S with the other
    pointer as its single holder. A pair-vector bit is cleared only when neither agent
-   of its pair is connected, and is kept while the partner is connected. Agents that
-   end step 2 together share one sweep, and an agent that ends it during a sweep
-   waits for the next.
+   of its pair is connected, and is kept while the partner is connected. An agent
+   that ends step 2 while sweep passes run for others joins them at the next set, and
+   its sweep ends once the passes have gone through every set, so agents leaving at
+   different times share the passes.
 #. The agent is removed from the target set of every new snoop. The home waits
    until no snoop to it is pending or unanswered, every transaction that was live
    when it was removed has completed, so no data from the agent is still due, and no

@@ -67,87 +67,46 @@ module nhn_connect
 
   assign quiet = ~owner_q & ~ingress_busy_q & ~owed_q & ~rsp_out_busy_q;
 
-  // sweep engine, one batch of agents at a time
-  sweep_state_e                 sweep_q;
-  sweep_state_e                 sweep_d;
-  agent_mask_t                  batch_q;
-  set_t                         set_q;
-  trk_mask_t                    drain_q;
-  logic                         last_set;
-  logic                         walk_go;
-  agent_mask_t                  ready;
+  // link state per agent
+  link_state_e [NumAgents-1:0] link_q;
+  link_state_e [NumAgents-1:0] link_d;
+  agent_mask_t                 sweeping;
+  agent_mask_t                 removing;
+  agent_mask_t                 snapping;
+  agent_mask_t                 wrapped;
 
-  link_state_e  [NumAgents-1:0] link_q;
-  link_state_e  [NumAgents-1:0] link_d;
-
-  for (genvar agent = 0; agent < NumAgents; agent++) begin : g_ready
-    assign ready[agent] = (link_q[agent] == LINK_READY);
-  end
+  // The walk runs while any agent is sweeping. An agent joins it at any set and is swept
+  // once the walk has passed every set since, so agents leaving at different times share
+  // one walk instead of queueing for whole sweeps.
+  set_t                        set_q;
+  set_t                        set_next;
+  set_t        [NumAgents-1:0] last_q;
+  logic                        last_set;
+  logic                        walk_go;
+  trk_mask_t                   drain_q;
 
   assign last_set = (32'(set_q) == SfSets - 1);
   assign walk_go  = walk_valid_o && walk_ready_i;
-
-  always_comb begin
-    sweep_d = sweep_q;
-    unique case (sweep_q)
-      SWEEP_IDLE: begin
-        if (ready != '0) begin
-          sweep_d = SWEEP_WALK;
-        end
-      end
-      SWEEP_WALK: begin
-        if (walk_go && last_set) begin
-          sweep_d = SWEEP_MASK;
-        end
-      end
-      SWEEP_MASK: sweep_d = SWEEP_SNAP;
-      SWEEP_SNAP: sweep_d = SWEEP_DRAIN;
-      SWEEP_DRAIN: begin
-        // an error completion for a request sent during the sweep must leave before the
-        // ports close, or it would reach the agent after a reconnect
-        if ((drain_q == '0) && (((owed_q | rsp_out_busy_q) & batch_q) == '0)) begin
-          sweep_d = SWEEP_CLEAR;
-        end
-      end
-      SWEEP_CLEAR: sweep_d = SWEEP_IDLE;
-      default: sweep_d = SWEEP_IDLE;
-    endcase
-  end
+  assign set_next = walk_go ? (last_set ? '0 : set_q + set_t'(1)) : set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q <= SWEEP_IDLE;
-      batch_q <= '0;
       set_q   <= '0;
       drain_q <= '0;
     end else begin
-      sweep_q <= sweep_d;
-      if ((sweep_q == SWEEP_IDLE) && (ready != '0)) begin
-        batch_q <= ready;
-        set_q   <= '0;
-      end else if (sweep_q == SWEEP_CLEAR) begin
-        batch_q <= '0;
-      end
-      if (walk_go) begin
-        set_q <= last_set ? '0 : set_q + set_t'(1);
-      end
-      // The copy is taken in the first cycle with the batch masked, and the registered owed
-      // snoops are read only from the next, so a snoop taken just before the mask dropped
-      // is seen by one or the other. Trackers live then may still carry the batch's data.
-      if (sweep_q == SWEEP_SNAP) begin
-        drain_q <= trk_busy_i & ~trk_free_i;
+      set_q <= set_next;
+      // Trackers live in the first cycle an agent is masked may still carry its data, and
+      // the registered owed snoops are read only from the next cycle, so a snoop taken just
+      // before the mask dropped is seen by one or the other. Agents masked later add their
+      // trackers, and every draining agent waits for the whole copy.
+      if (snapping != '0) begin
+        drain_q <= (drain_q | trk_busy_i) & ~trk_free_i;
       end else begin
         drain_q <= drain_q & ~trk_free_i;
       end
     end
   end
 
-  assign walk_valid_o   = (sweep_q == SWEEP_WALK) && init_done_i;
-  assign walk_set_o     = set_q;
-  assign walk_remove_o  = batch_q;
-  assign sweep_active_o = (sweep_q != SWEEP_IDLE);
-
-  // link state per agent
   for (genvar agent = 0; agent < NumAgents; agent++) begin : g_link
     always_comb begin
       link_d[agent] = link_q[agent];
@@ -159,21 +118,18 @@ module nhn_connect
         end
         LINK_REFUSE: begin
           if (quiet[agent]) begin
-            link_d[agent] = LINK_READY;
-          end
-        end
-        LINK_READY: begin
-          if (sweep_q == SWEEP_IDLE) begin
             link_d[agent] = LINK_SWEEP;
           end
         end
         LINK_SWEEP: begin
-          if (sweep_q == SWEEP_MASK) begin
-            link_d[agent] = LINK_DRAIN;
+          if (wrapped[agent]) begin
+            link_d[agent] = LINK_MASK;
           end
         end
+        LINK_MASK: link_d[agent] = LINK_SNAP;
+        LINK_SNAP: link_d[agent] = LINK_DRAIN;
         LINK_DRAIN: begin
-          if (sweep_q == SWEEP_CLEAR) begin
+          if ((drain_q == '0) && !owed_q[agent] && !rsp_out_busy_q[agent]) begin
             link_d[agent] = LINK_DOWN;
           end
         end
@@ -182,35 +138,51 @@ module nhn_connect
             link_d[agent] = LINK_UP;
           end
         end
-        default: link_d[agent] = LINK_UP;
+        default:   link_d[agent] = LINK_UP;
       endcase
     end
 
+    // the set walked just before the agent joined is its last
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         link_q[agent] <= LINK_UP;
+        last_q[agent] <= '0;
       end else begin
         link_q[agent] <= link_d[agent];
+        if ((link_q[agent] == LINK_REFUSE) && quiet[agent]) begin
+          last_q[agent] <= (set_next == '0) ? set_t'(SfSets - 1) : set_next - set_t'(1);
+        end
       end
     end
 
+    assign sweeping[agent] = (link_q[agent] == LINK_SWEEP);
+    assign snapping[agent] = (link_q[agent] == LINK_SNAP);
+    assign wrapped[agent] = walk_go && (set_q == last_q[agent]);
+
+    // An agent stays removed until its ports close, which is after its last pass has
+    // left P3, because the pipeline reads the mask there.
+    assign removing[agent] = (link_q[agent] inside {LINK_SWEEP, LINK_MASK, LINK_SNAP, LINK_DRAIN});
+
     assign req_open_o[agent] = (link_q[agent] == LINK_UP);
     assign port_connected_o[agent] = (link_q[agent] != LINK_DOWN);
-    assign snoop_connected_o[agent] = !(link_q[agent] inside {LINK_DRAIN, LINK_DOWN});
+    assign snoop_connected_o[agent] = (link_q[agent] inside {LINK_UP, LINK_REFUSE, LINK_SWEEP});
     assign connect_status_o[agent] = (link_q[agent] != LINK_DOWN);
     assign connect_busy_o[agent] = !(link_q[agent] inside {LINK_UP, LINK_DOWN}) ||
         (connect_ctrl_i[agent] != connect_status_o[agent]);
-    assign walk_absent_o[agent] = (link_q[agent] == LINK_DOWN) || batch_q[agent];
+    assign walk_absent_o[agent] = (link_q[agent] == LINK_DOWN) || removing[agent];
 
-    `NHN_ASSERT(a_link_sweep_in_batch,
-                (link_q[agent] inside {LINK_SWEEP, LINK_DRAIN}) == batch_q[agent])
     `NHN_ASSERT(a_link_drain_quiet_owner, (link_q[agent] == LINK_DRAIN) |-> !trk_owner[agent])
+    `NHN_ASSERT(a_link_last_in_range, 32'(last_q[agent]) < SfSets)
   end
 
+  assign walk_valid_o   = (sweeping != '0) && init_done_i;
+  assign walk_set_o     = set_q;
+  assign walk_remove_o  = removing;
+  assign sweep_active_o = (removing != '0);
+
   // checks
-  `NHN_ASSERT(a_connect_walk_only_walking, walk_valid_o |-> (sweep_q == SWEEP_WALK))
-  `NHN_ASSERT(a_connect_batch_nonempty, (sweep_q != SWEEP_IDLE) |-> (batch_q != '0))
   `NHN_ASSERT(a_connect_set_range, 32'(set_q) < SfSets)
+  `NHN_ASSERT(a_connect_drain_needs_masked, (drain_q != '0) |-> (removing != '0))
   `NHN_ASSERT_KNOWN(a_connect_port_known, port_connected_o)
 
 endmodule

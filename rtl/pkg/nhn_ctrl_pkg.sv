@@ -38,20 +38,11 @@ package nhn_ctrl_pkg;
   typedef enum logic [2:0] {
     LINK_UP     = 3'd0,
     LINK_REFUSE = 3'd1,
-    LINK_READY  = 3'd2,
-    LINK_SWEEP  = 3'd3,
-    LINK_DRAIN  = 3'd4,
-    LINK_DOWN   = 3'd5
+    LINK_SWEEP  = 3'd2,
+    LINK_MASK   = 3'd3,
+    LINK_SNAP   = 3'd4,
+    LINK_DRAIN  = 3'd5,
+    LINK_DOWN   = 3'd6
   } link_state_e;
-
-  // sweep of one batch of disconnecting agents
-  typedef enum logic [2:0] {
-    SWEEP_IDLE  = 3'd0,
-    SWEEP_WALK  = 3'd1,
-    SWEEP_MASK  = 3'd2,
-    SWEEP_SNAP  = 3'd3,
-    SWEEP_DRAIN = 3'd4,
-    SWEEP_CLEAR = 3'd5
-  } sweep_state_e;
 
 endpackage

@@ -99,50 +99,55 @@ module nhn_ctrl_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // sweep monitor: every set exactly once per sweep, in order, with a stable batch
+  // Sweep monitor: the walk passes the sets in order, and an agent leaves the snoop targets
+  // exactly when the walk has passed every set while the agent was removed.
   int          sweeps_done;
   int          walk_next;
-  agent_mask_t walk_batch;
-  agent_mask_t swept;
+  int          covered     [NumAgents];
+  agent_mask_t remove_prev;
   agent_mask_t snoop_prev;
   agent_mask_t port_prev;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      walk_next = 0;
-      walk_batch = '0;
-      swept = '0;
-      snoop_prev = '1;
-      port_prev = '1;
+      walk_next   = 0;
+      remove_prev = '0;
+      snoop_prev  = '1;
+      port_prev   = '1;
+      foreach (covered[a]) covered[a] = 0;
     end else begin
+      for (int a = 0; a < NumAgents; a++) begin
+        if (walk_remove[a] && !remove_prev[a]) covered[a] = 0;
+      end
       if (walk_valid && walk_ready) begin
-        if (walk_next == 0) walk_batch = walk_remove;
         expect_eq("sweep set", longint'(walk_set), longint'(walk_next));
-        expect_eq("sweep batch", longint'(walk_remove), longint'(walk_batch));
-        if (walk_next == SfSets - 1) begin
-          walk_next = 0;
-          swept |= walk_batch;
-          sweeps_done++;
-        end else begin
-          walk_next++;
+        walk_next = (walk_next == SfSets - 1) ? 0 : walk_next + 1;
+        for (int a = 0; a < NumAgents; a++) begin
+          if (walk_remove[a] && !walk_absent[a]) fail("swept agent not absent");
+          if (walk_remove[a] && snoop_connected[a]) begin
+            covered[a]++;
+            if (covered[a] == SfSets) sweeps_done++;
+          end
         end
       end
       if (walk_valid && !init_done) fail("sweep pass before the initialization walk ended");
       if ((req_open & ~snoop_connected) != '0) fail("requests open to an agent not snooped");
       if ((snoop_connected & ~port_connected) != '0) fail("snooped agent without its ports");
       for (int a = 0; a < NumAgents; a++) begin
-        if (snoop_prev[a] && !snoop_connected[a]) begin
-          if (!swept[a]) fail($sformatf("agent %0d left the snoop targets before its sweep", a));
+        if (snoop_prev[a] && !snoop_connected[a] && covered[a] != SfSets) begin
+          fail($sformatf(
+               "agent %0d left the snoop targets after %0d of %0d sets", a, covered[a], SfSets));
         end
         if (port_prev[a] && !port_connected[a]) begin
           if (snoop_prev[a]) fail($sformatf("agent %0d ports closed with snoops still open", a));
           if (snp_owed[a]) fail($sformatf("agent %0d ports closed with a snoop owed", a));
-          swept[a] = 1'b0;
+          if (rsp_out_busy[a]) fail($sformatf("agent %0d ports closed with a response waiting", a));
         end
-        if (walk_valid && walk_remove[a] && !walk_absent[a]) fail("swept agent not absent");
+        if (!port_connected[a] && walk_remove[a]) fail("a disconnected agent is still removed");
       end
-      snoop_prev = snoop_connected;
-      port_prev  = port_connected;
+      remove_prev = walk_remove;
+      snoop_prev  = snoop_connected;
+      port_prev   = port_connected;
     end
   end
 
@@ -495,23 +500,24 @@ module nhn_ctrl_tb;
     expect_eq("shared sweep", longint'(walk_remove), 5);
     wait_status(0, 0, sweep_limit);
     wait_status(2, 0, 10);
-    expect_eq("one sweep for both", sweeps_done - sweeps_at_start, 1);
+    expect_eq("both swept by one walk", sweeps_done - sweeps_at_start, 2);
 
-    // staggered: agent 3 ends step 2 during agent 1's sweep and waits for the next
+    // staggered: agent 3 ends step 2 during agent 1's walk and joins it
     ingress_busy <= agent_mask_t'(8);
     set_ctrl(~agent_mask_t'(4'b1111));
     repeat (6) @(posedge clk);
-    expect_eq("first batch", longint'(walk_remove), 2);
+    expect_eq("agent 1 removed alone", longint'(walk_remove), 2);
     if (!walk_absent[0] || !walk_absent[2] || walk_absent[3])
       fail("absent agents wrong during the sweep");
+    repeat (200) @(posedge clk);
     ingress_busy <= '0;
     sweeps_at_start = sweeps_done;
     wait_status(1, 0, sweep_limit);
-    if (!port_connected[3]) fail("agent 3 disconnected with agent 1's sweep");
+    if (!port_connected[3]) fail("agent 3 disconnected before the walk passed every set");
     repeat (6) @(posedge clk);
-    expect_eq("second batch", longint'(walk_remove), 8);
+    expect_eq("agent 3 still removed", longint'(walk_remove), 8);
     wait_status(3, 0, sweep_limit);
-    expect_eq("two sweeps", sweeps_done - sweeps_at_start, 2);
+    expect_eq("both agents swept", sweeps_done - sweeps_at_start, 2);
     reg_check(RegConnectStatus, agents_word(~agent_mask_t'(4'b1111)), "agents 0 to 3 disconnected");
 
     // connect requested in mid-disconnect waits for it to end
