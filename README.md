@@ -119,8 +119,8 @@ evicting, at 0.17 pipeline passes per cycle; the small build's SF-full figures h
 almost no margin. Of the first 30 rows of dv/mutants.tsv, 27 are killed by their named tests and run in CI
 (`make mutants MUTANTS_ARGS=--ci`), 2 are waived as equivalent with the reason in the
 table, and 1 (M14) survived every large-build top-level test it was run against. The
-control unit's share, M31 to M34, was drawn from its own files when its bench tests
-first passed, and all four are killed by those tests and run in CI. `make model` passes both
+control unit's share, M31 to M35, was drawn from its own files when its bench tests
+first passed, and every one is killed by those tests and runs in CI. `make model` passes both
 models (results in doc/models.rst). `make lint` and `make elab` pass on the large, small
 and formal builds and the two shipped builds respectively.
 
