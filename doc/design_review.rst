@@ -64,7 +64,7 @@ the model results document.
      - Owed and issued grants count as outstanding. Disconnect keeps granting and
        waits for completion before the sweep.
      - ``large/ctrl/connect``, ``small/ctrl/connect`` (no sweep while the agent holds a
-       request, grant, transaction or owed snoop response); the top-level test with a
+       request, grant, transaction or owed snoop response). The top-level test with a
        retried WriteBackFull is planned
    * - R7
      - An idle agent is disconnected and reconnected and receives its credits
@@ -135,7 +135,7 @@ the model results document.
      - The agent leaves the snoop target sets and its pending snoops drain before
        its credits are cleared.
      - ``large/ctrl/connect``, ``small/ctrl/connect`` (ports stay open while a snoop is
-       owed or a transaction live at the mask is unfinished); the top-level test is
+       owed or a transaction live at the mask is unfinished). The top-level test is
        planned
    * - S5
      - Two same-ID I/O writes to one line are reordered by a retry or by class
