@@ -256,9 +256,16 @@ package nhn_tb_pkg;
     int unsigned send_busy_pct;
     bit hold_snp;
     bit hold_snp_resp;
+    longint unsigned snp_resp_release;
     bit hold_ack;
     longint unsigned ack_release[trk_t];
     int unsigned capacity;
+
+    // connection state: a disconnected agent holds no credit, and after a connect it offers its
+    // own credits once the home has offered one
+    bit disconnected;
+    bit connect_wait;
+    bit paused;
 
     // logs
     snp_rec_t snp_log[$];
@@ -320,6 +327,7 @@ package nhn_tb_pkg;
       dati_credits = 0;
       hold_snp = 0;
       hold_snp_resp = 0;
+      snp_resp_release = 0;
       hold_ack = 0;
       ack_release.delete();
       raw_req.delete();
@@ -328,7 +336,32 @@ package nhn_tb_pkg;
       raw_rspi_no_credit.delete();
       raw_dati.delete();
       raw_dati_no_credit.delete();
+      disconnected = 0;
+      connect_wait = 0;
+      paused = 0;
       clear_outputs();
+    endfunction
+
+    // the home reports the agent disconnected, so every counter of its own is cleared
+    function void disconnect();
+      if (!idle() || copy_back.size() != 0 || cache.size() != 0)
+        fail($sformatf("%s: disconnected with work or lines left", name()));
+      disconnected = 1;
+      connect_wait = 0;
+      req_credits = 0;
+      rspi_credits = 0;
+      dati_credits = 0;
+      snp_given = 0;
+      rspo_given = 0;
+      dato_given = 0;
+      snp_owed = 0;
+      rspo_owed = 0;
+      dato_owed = 0;
+      foreach (grants[k]) grants[k] = 0;
+    endfunction
+
+    function void connect();
+      connect_wait = 1;
     endfunction
 
     function void clear_outputs();
@@ -646,6 +679,11 @@ package nhn_tb_pkg;
       if (home) send_line(DATI_SNP_DATA, snp.trk, '0, '0, CS_I, dirty, data);
     endfunction
 
+    // held snoop responses leave from the release cycle on, if one is set
+    function bit snp_resp_held();
+      return hold_snp_resp && !(snp_resp_release != 0 && now + 1 >= snp_resp_release);
+    endfunction
+
     // a held CompAck leaves in its tracker's release cycle, or when the hold ends
     function bit ack_held(rspi_flit_t flit);
       if (flit.opcode != RSPI_COMP_ACK || !hold_ack) return 0;
@@ -861,6 +899,19 @@ package nhn_tb_pkg;
       nhn_tb_txn txn;
       bit drop_it;
 
+      // nothing reaches a disconnected agent until a connect, which the home opens with a credit
+      if (disconnected) begin
+        if (snp_valid || rspo_valid || dato_valid) fail($sformatf("%s: flit while disconnected", name()));
+        if (req_credit || rspi_credit || dati_credit) begin
+          if (!connect_wait) fail($sformatf("%s: credit while disconnected", name()));
+          disconnected = 0;
+          connect_wait = 0;
+          snp_owed = int'(snp_slots);
+          rspo_owed = int'(rspo_slots);
+          dato_owed = int'(dato_slots);
+        end
+      end
+
       // credits from the home
       if (req_credit) begin
         if (req_credit_total == 0) first_credit_cycle = now;
@@ -1071,7 +1122,7 @@ package nhn_tb_pkg;
         if (rspi_out.size() > 0) stall("RSP_IN");
       end else if (rspi_credits > 0) begin
         foreach (rspi_out[k]) begin
-          if (!(rspi_is_snp[k] && hold_snp_resp) && !ack_held(rspi_out[k])) begin
+          if (!(rspi_is_snp[k] && snp_resp_held()) && !ack_held(rspi_out[k])) begin
             rspi_valid = 1;
             rspi_flit  = rspi_out[k];
             rspi_log.push_back('{flit: rspi_flit, cycle: now + 1});

@@ -3,6 +3,7 @@ package nhn_tb_test_pkg;
   import nhn_cfg_pkg::*;
   import nhn_pkg::*;
   import nhn_tb_pkg::*;
+  import nhn_tb_apb_pkg::*;
 
   class nhn_tb_tests;
     virtual nhn_tb_ctrl_if vif;
@@ -135,6 +136,7 @@ package nhn_tb_test_pkg;
                 issue_pct
             ) || agent.commit_q.size() > 0 || agent.outstanding() >= int'(max_outstanding))
           continue;
+        if (agent.paused || agent.disconnected) continue;
         line = random_line();
         if (agent.line_busy(line)) continue;
         st = agent.state(line);
@@ -252,6 +254,7 @@ package nhn_tb_test_pkg;
       if (name.len() >= 6 && name.substr(0, 5) == "random") return 150000;
       if (name == "wb_stream") return 60000;
       if (name == "m2_last_tracker_p0_p3") return 150000;
+      if (is_ctl_test(name)) return ctl_cycle_limit(name);
       return 40000;
     endfunction
 
@@ -2285,6 +2288,8 @@ package nhn_tb_test_pkg;
       expect_no_report("traffic after an R error");
     endtask
 
+`include "nhn_tb_ctl_tests.svh"
+
     task run_test(string name);
       case (name)
         "smoke": test_smoke();
@@ -2326,6 +2331,7 @@ package nhn_tb_test_pkg;
         "err_mem_read": test_err_mem_read();
         default: begin
           if (name.len() > 5 && name.substr(0, 4) == "tput_") test_tput(name);
+          else if (is_ctl_test(name)) run_ctl_test(name);
           else fail($sformatf("unknown test %s", name));
         end
       endcase

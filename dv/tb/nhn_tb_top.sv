@@ -9,6 +9,10 @@ module nhn_tb_top;
   logic rst_n;
   longint unsigned cycle = 0;
   nhn_tb_ctrl_if ctrl ();
+  nhn_tb_apb_if apb_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   always #5 clk = ~clk;
   assign ctrl.clk = clk;
@@ -89,6 +93,10 @@ module nhn_tb_top;
   agent_mask_t                 dati_forced;
 
   assign io_noise = reset_noise && !rst_n;
+  assign apb_bus.pready = apb_pready;
+  assign apb_bus.prdata = apb_prdata;
+  assign apb_bus.pslverr = apb_pslverr;
+  assign apb_bus.irq = irq;
 
   nhn_top u_dut (
       .clk_i          (clk),
@@ -171,12 +179,12 @@ module nhn_tb_top;
       .s_axi_rdata_o  (io_rdata),
       .s_axi_rresp_o  (io_rresp),
       .s_axi_rlast_o  (io_rlast),
-      .apb_psel_i     (1'b0),
-      .apb_penable_i  (1'b0),
-      .apb_pwrite_i   (1'b0),
-      .apb_paddr_i    ('0),
-      .apb_pwdata_i   ('0),
-      .apb_pstrb_i    ('0),
+      .apb_psel_i     (apb_bus.psel),
+      .apb_penable_i  (apb_bus.penable),
+      .apb_pwrite_i   (apb_bus.pwrite),
+      .apb_paddr_i    (apb_bus.paddr),
+      .apb_pwdata_i   (apb_bus.pwdata),
+      .apb_pstrb_i    (apb_bus.pstrb),
       .apb_pready_o   (apb_pready),
       .apb_prdata_o   (apb_prdata),
       .apb_pslverr_o  (apb_pslverr),
@@ -293,6 +301,7 @@ module nhn_tb_top;
     end else if (env != null) begin
       now = cycle;
       for (int a = 0; a < NumAgents; a++) begin
+        if (env.agents[a].disconnected) clear_credit_view(a);
         credit_view(a);
         env.agents[a].step(req_credit[a], snp_valid[a], snp_flit[a], rspi_credit[a], rspo_valid[a],
                            rspo_flit[a], dati_credit[a], dato_valid[a], dato_flit[a]);
@@ -358,6 +367,15 @@ module nhn_tb_top;
       if (bvalid && !bready) stall("B");
     end
   end
+
+  function automatic void clear_credit_view(int a);
+    home_snp_credits[a]   = 0;
+    home_rspo_credits[a]  = 0;
+    home_dato_credits[a]  = 0;
+    agent_req_credits[a]  = 0;
+    agent_rspi_credits[a] = 0;
+    agent_dati_credits[a] = 0;
+  endfunction
 
   // credits given minus flits sent, per channel, never negative
   function automatic void credit_view(int a);
@@ -476,6 +494,8 @@ module nhn_tb_top;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     verbose = $test$plusargs("VERBOSE");
+    nhn_tb_apb_pkg::apb_vif = apb_bus;
+    nhn_tb_apb_pkg::apb_idle();
     void'($urandom(seed));
     env   = new();
     tests = new(ctrl, env, name);
