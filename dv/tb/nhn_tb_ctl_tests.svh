@@ -595,7 +595,6 @@
     task test_err_log_same_cycle();
       nhn_tb_txn txn;
       addr_t addr = {line_at(70, 2), LineOffW'(0)};
-      apb_data_t status;
       longint unsigned cycle;
       int unsigned total;
       wait_init();
@@ -617,17 +616,7 @@
           fail("case not reached: the CompAcks did not leave in one cycle");
       end
       wait_cycles(20);
-      apb_read(RegErrStatus, status);
-      if (status_kind(status) == ERR_BAD_OPCODE)
-        expect_log("same-cycle errors", ERR_BAD_OPCODE, 0, ADDR_LINE_OR_BYTE, addr, total);
-      else if (status_kind(status) == ERR_IDLE_TRK && status_src(status) == 1)
-        expect_log("same-cycle errors", ERR_IDLE_TRK, 1, ADDR_ANY, '0, total);
-      else begin
-        expect_log("same-cycle errors", ERR_IDLE_TRK, -1, ADDR_ANY, '0, total, ERR_BAD_ACK);
-        if (status_src(status) < 1 || status_src(status) >= NumAgents)
-          fail($sformatf("same-cycle errors: logged source %0d sent no flit",
-                         status_src(status)));
-      end
+      expect_log("same-cycle errors", ERR_BAD_OPCODE, 0, ADDR_EXACT, addr, total);
       clear_log("same-cycle errors");
 
       // one unit, every agent in one cycle, twice in a row
@@ -697,8 +686,8 @@
     endtask
 
     task write_connect(agent_mask_t mask, bit connect);
-      apb_data_t value = connect ? (connect_ctrl | apb_data_t'(mask)) :
-          (connect_ctrl & ~apb_data_t'(mask));
+      apb_data_t value = agents_value() & (connect ? (connect_ctrl | apb_data_t'(mask)) :
+          (connect_ctrl & ~apb_data_t'(mask)));
       if (connect) foreach (env.agents[a]) if (mask[a]) env.agents[a].connect();
       apb_write(RegConnectCtrl, value);
       connect_ctrl = value;
@@ -708,10 +697,12 @@
     task wait_disconnected(agent_mask_t mask, output int unsigned waited);
       apb_data_t status;
       apb_data_t busy;
+      longint unsigned start = now;
       waited = 0;
+      // BUSY is read first, so a disconnect that ends between the reads is not taken as a fault
       forever begin
-        apb_read(RegConnectStatus, status);
         apb_read(RegConnectBusy, busy);
+        apb_read(RegConnectStatus, status);
         if ((status & apb_data_t'(mask)) == '0) break;
         if ((busy & apb_data_t'(mask)) != (status & apb_data_t'(mask)))
           fail($sformatf("disconnect in progress: CONNECT_STATUS %h CONNECT_BUSY %h for agents %h",
@@ -722,8 +713,9 @@
           finish_report();
         end
         wait_cycles(10);
-        waited += 14;
+        waited = int'(now - start);
       end
+      apb_read(RegConnectBusy, busy);
       if ((busy & apb_data_t'(mask)) != '0)
         fail($sformatf("CONNECT_BUSY %h with agents %h disconnected", busy, mask));
       foreach (env.agents[a]) if (mask[a]) env.agents[a].disconnect();
@@ -828,7 +820,7 @@
         if (!home[HomeSweepBit]) fail("HOME_STATUS shows no sweep after a disconnect");
       end
       wait_disconnected(mask(leaving), waited);
-      $display("RESULT disconnect of one idle agent took about %0d cycles", waited);
+      $display("RESULT disconnect of one idle agent took %0d cycles", waited);
       apb_expect(RegHomeStatus, 32'h1, '1, "HOME_STATUS after the disconnect");
       expect_irq(0, "after a clean disconnect");
 
@@ -870,6 +862,7 @@
       line_t clean = line_at(121, 5);
       line_data_t written;
       apb_data_t status;
+      apb_data_t home;
       int unsigned waited;
       wait_init();
       set_irq_enable(1);
@@ -909,9 +902,14 @@
       expect_log("request from a disconnecting agent", ERR_DISCONNECTED, leaving, ADDR_EXACT,
                  {line_at(122, 5), LineOffW'(0)}, 1);
       clear_log("request from a disconnecting agent");
-      wait_cycles(4 * SfSets + 500);
-      apb_read(RegConnectStatus, status);
-      if (!status[leaving]) fail("agent disconnected with a retried write-back and a snoop owed");
+      // no sweep starts while the retry and the snoop are owed
+      for (int k = 0; k < 100; k++) begin
+        apb_read(RegHomeStatus, home);
+        if (home[HomeSweepBit]) fail("SF sweep started with a retried write-back and a snoop owed");
+        apb_read(RegConnectStatus, status);
+        if (!status[leaving]) fail("agent disconnected with a retried write-back and a snoop owed");
+        wait_cycles(10);
+      end
       apb_expect(RegConnectBusy, apb_data_t'(mask(leaving)), '1, "CONNECT_BUSY while work is owed");
 
       // the grant is still issued and honoured, and the snoop answered
@@ -927,7 +925,7 @@
       env.agents[leaving].paused = 1;
       quiesce(leaving, 1);
       wait_disconnected(mask(leaving), waited);
-      $display("RESULT disconnect with work owed took about %0d cycles after the release", waited);
+      $display("RESULT disconnect with work owed took %0d cycles after the release", waited);
 
       // the written line reached memory, and the agent is snooped no more
       mark_snoops(dirty);
@@ -977,7 +975,7 @@
       foreach (env.agents[a]) if (group[a]) quiesce(a, a % 2 == 0);
       write_connect(group, 0);
       wait_disconnected(group, waited);
-      $display("RESULT disconnect of %0d agents under traffic took about %0d cycles",
+      $display("RESULT disconnect of %0d agents under traffic took %0d cycles",
                $countones(group), waited);
       wait_cycles(2000);
 
@@ -1025,7 +1023,7 @@
       traffic_random = 0;
       reset_with_access(8, 1'b1, RegConnectCtrl, '1, value, slverr);
       if (slverr) fail("CONNECT_CTRL write in the first cycle after reset got PSLVERR");
-      connect_ctrl = '1;
+      connect_ctrl = agents_value();
       apb_expect(RegConnectStatus, agents_value(), '1, "CONNECT_STATUS after a reset in mid-sweep");
       apb_expect(RegConnectBusy, 32'h0, '1, "CONNECT_BUSY after a reset in mid-sweep");
       apb_expect(RegHomeStatus, 32'h0, 32'h2, "HOME_STATUS after a reset in mid-sweep");
@@ -1039,7 +1037,7 @@
       // a disconnect written in the first cycle after reset, during the SF walk
       reset_with_access(8, 1'b1, RegConnectCtrl, ~apb_data_t'(mask(late)), value, slverr);
       if (slverr) fail("CONNECT_CTRL write in the first cycle after reset got PSLVERR");
-      connect_ctrl = ~apb_data_t'(mask(late));
+      connect_ctrl = agents_value() & ~apb_data_t'(mask(late));
       env.agents[late].paused = 1;
       wait_disconnected(mask(late), waited);
       foreach (env.agents[a]) begin
