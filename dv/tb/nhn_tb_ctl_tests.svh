@@ -1,9 +1,9 @@
-    // register, error log, connect and disconnect tests, and the directed case of mutant M14
+    // register, error log, connect and disconnect tests, and chains behind a freeing eviction
 
     function bit is_ctl_test(string name);
       case (name)
-        "m14_evict_frees_at_chain", "reg_access", "reg_first_cycle", "err_log_kinds",
-            "err_log_same_cycle", "connect_sequence", "connect_mission", "connect_many",
+        "chain_behind_freeing_eviction", "evict_frees_at_chain_ways", "reg_access", "reg_first_cycle", "err_log_kinds",
+            "err_log_second_req", "err_log_same_cycle", "connect_sequence", "connect_mission", "connect_many",
             "connect_reset":
         return 1;
         default: return 0;
@@ -12,7 +12,8 @@
 
     function int unsigned ctl_cycle_limit(string name);
       case (name)
-        "m14_evict_frees_at_chain": return 150000;
+        "chain_behind_freeing_eviction": return 150000;
+        "evict_frees_at_chain_ways": return 400000;
         "connect_sequence", "connect_mission", "connect_many", "connect_reset": return 250000;
         default: return 60000;
       endcase
@@ -20,10 +21,12 @@
 
     task run_ctl_test(string name);
       case (name)
-        "m14_evict_frees_at_chain": test_m14_evict_frees_at_chain();
+        "chain_behind_freeing_eviction": test_chain_behind_freeing_eviction();
+        "evict_frees_at_chain_ways": test_evict_frees_at_chain_ways();
         "reg_access": test_reg_access();
         "reg_first_cycle": test_reg_first_cycle();
         "err_log_kinds": test_err_log_kinds();
+        "err_log_second_req": test_err_log_second_req();
         "err_log_same_cycle": test_err_log_same_cycle();
         "connect_sequence": test_connect_sequence();
         "connect_mission": test_connect_mission();
@@ -57,7 +60,7 @@
     // an eviction tracker frees around the cycle a CleanInvalid to its line chains behind it,
     // and a miss to the same set follows at once; the CleanInvalid needs no way and stays live
     // while its Comp waits for a credit, so the miss must take the one eligible way meanwhile
-    task test_m14_evict_frees_at_chain();
+    task test_chain_behind_freeing_eviction();
       bit seen[int];
       int pin_holder = 0;
       int pinner = 1;
@@ -117,7 +120,7 @@
         wait_done_within(follower, 400, done);
         resp_cycle = snp_resp_cycle(holder, miss.send_cycle);
         if (resp_cycle != 0 && succ.sent) seen[int'(resp_cycle)-int'(succ.send_cycle)] = 1;
-        $display("RESULT m14 eviction SnpResp %0d cycles after acceptance, miss behind it done after %0d",
+        $display("RESULT chain_behind_eviction eviction SnpResp %0d cycles after acceptance, miss behind it done after %0d",
                  int'(resp_cycle) - int'(succ.send_cycle),
                  done ? int'(follower.done_cycle) - int'(follower.send_cycle) : -1);
         if (!done) begin
@@ -362,6 +365,30 @@
       expect_no_report("resets with APB accesses");
     endtask
 
+    // a second request to a line while the first waits for its CompAck
+    task test_err_log_second_req();
+      nhn_tb_txn txn;
+      nhn_tb_txn held;
+      line_t line = line_at(62, 2);
+      addr_t addr = {line, LineOffW'(0)};
+      wait_init();
+      set_irq_enable(1);
+      env.agents[3].hold_ack = 1;
+      run(3, REQ_READ_SHARED, line, held);
+      txn = env.agents[3].inject_request(REQ_READ_UNIQUE, addr, 0);
+      wait_error_comp(txn, "second request to a line");
+      wait_cycles(20);
+      expect_log("second request to a line", ERR_SECOND_REQ, 3, ADDR_EXACT, addr, 1);
+      env.agents[3].hold_ack = 0;
+      wait_cycles(20);
+      expect_state(3, line, CS_E, "first request after a second one was refused");
+      clear_log("second request to a line");
+      run(2, REQ_READ_UNIQUE, line, txn);
+      expect_state(3, line, CS_I, "line after the refused second request");
+      finish_traffic();
+      expect_irq(0, "at the end");
+    endtask
+
     // error log fields
     localparam int unsigned ErrValidBit = 0;
     localparam int unsigned ErrMultiBit = 1;
@@ -485,19 +512,6 @@
       wait_cycles(20);
       expect_log("misaligned atomic", ERR_MISALIGNED, 2, ADDR_EXACT, addr, 1);
       clear_log("misaligned atomic");
-
-      // second request to a line while the first waits for its CompAck
-      line = line_at(62, 2);
-      addr = {line, LineOffW'(0)};
-      env.agents[3].hold_ack = 1;
-      run(3, REQ_READ_SHARED, line, held);
-      txn = env.agents[3].inject_request(REQ_READ_UNIQUE, addr, 0);
-      wait_error_comp(txn, "second request to a line");
-      wait_cycles(20);
-      expect_log("second request to a line", ERR_SECOND_REQ, 3, ADDR_LINE_OR_BYTE, addr, 1);
-      env.agents[3].hold_ack = 0;
-      expect_state(3, line, CS_E, "first request after a second one was refused");
-      clear_log("second request to a line");
 
       // data naming an idle tracker
       env.agents[1].inject_dati(cancel_flit(idle_tracker()), 0);
@@ -1050,4 +1064,83 @@
       wait_cycles(1500);
       finish_traffic();
       expect_no_report("connects around resets");
+    endtask
+
+    // a ReadShared chains behind an eviction that frees around its chain cycle, and its own pass
+    // then needs a victim in a set where one way is eligible; the evicted line takes every fill
+    // position in turn, so the eligible way is every way of the set once
+    task test_evict_frees_at_chain_ways();
+      bit seen[int];
+      int pin_holder = 0;
+      int pinner = 1;
+      int holder = 2;
+      int requester = 3;
+      int unsigned set = 900;
+      wait_init();
+      for (int position = 0; position < int'(SfWays); position++) begin
+        for (int delay = 0; delay <= 15; delay++) begin
+          nhn_tb_txn txn;
+          nhn_tb_txn fills[$];
+          nhn_tb_txn pins[$];
+          nhn_tb_txn miss;
+          nhn_tb_txn succ;
+          line_t victims[$];
+          line_t pinned[$];
+          line_t evicted;
+          line_t fresh;
+          longint unsigned start;
+          longint unsigned resp_cycle;
+          bit done;
+          set++;
+          evicted = line_at(set, 100);
+          fresh = line_at(set, 101);
+
+          // fill order puts the evicted line at this position, then pin every other way
+          for (int k = 0; k < int'(SfWays); k++) begin
+            if (k == position) run(holder, REQ_READ_SHARED, evicted, txn);
+            else begin
+              pinned.push_back(line_at(set, 1 + k));
+              run(pin_holder, REQ_READ_SHARED, line_at(set, 1 + k), txn);
+            end
+          end
+          env.agents[pin_holder].hold_snp_resp = 1;
+          foreach (pinned[k]) pins.push_back(issue(pinner, REQ_READ_SHARED, pinned[k]));
+          foreach (pins[k]) wait_sent(pins[k]);
+          wait_cycles(60);
+
+          env.agents[holder].hold_snp_resp = 1;
+          env.agents[holder].snp_resp_release = 0;
+          mark_snoops(evicted);
+          run(requester, REQ_READ_SHARED, fresh, txn);
+          miss = txn;
+          wait_snooped(holder, evicted);
+          wait_cycles(20);
+
+          start = now + 8;
+          succ = issue_at(pinner, REQ_READ_SHARED, evicted, start);
+          env.agents[holder].snp_resp_release = start + delay - 4;
+          wait_done_within(succ, 600, done);
+          resp_cycle = snp_resp_cycle(holder, miss.send_cycle);
+          if (resp_cycle != 0 && succ.sent) seen[int'(resp_cycle)-int'(succ.send_cycle)] = 1;
+          if (!done) begin
+            fail($sformatf(
+                 "request behind a freeing eviction hung, fill position %0d, SnpResp %0d cycles after acceptance",
+                 position, int'(resp_cycle) - int'(succ.send_cycle)));
+            env.agents[pin_holder].hold_snp_resp = 0;
+            wait_done(succ);
+          end
+          expect_grant(succ, CS_E, 1, "request behind a freeing eviction");
+          evicted_lines(set, victims);
+          if (victims.size() != 2 || victims[0] != evicted || victims[1] != fresh)
+            fail($sformatf("request behind a freeing eviction: %0d back-invalidations",
+                           victims.size()));
+          env.agents[pin_holder].hold_snp_resp = 0;
+          env.agents[holder].hold_snp_resp = 0;
+          env.agents[holder].snp_resp_release = 0;
+          foreach (pins[k]) wait_done(pins[k]);
+          wait_quiet(20000);
+        end
+      end
+      expect_offsets(seen, -4, 11, "the eviction's SnpResp was sent");
+      finish_traffic();
     endtask
