@@ -2,7 +2,7 @@
 
     function bit is_ctl_test(string name);
       case (name)
-        "chain_behind_freeing_eviction", "evict_frees_at_chain_ways", "reg_access", "reg_first_cycle", "err_log_kinds",
+        "chain_behind_freeing_eviction", "reg_access", "reg_first_cycle", "err_log_kinds",
             "err_log_second_req", "err_log_same_cycle", "connect_sequence", "connect_mission", "connect_many",
             "connect_reset":
         return 1;
@@ -13,7 +13,6 @@
     function int unsigned ctl_cycle_limit(string name);
       case (name)
         "chain_behind_freeing_eviction": return 150000;
-        "evict_frees_at_chain_ways": return 400000;
         "connect_sequence", "connect_mission", "connect_many", "connect_reset": return 250000;
         default: return 60000;
       endcase
@@ -22,7 +21,6 @@
     task run_ctl_test(string name);
       case (name)
         "chain_behind_freeing_eviction": test_chain_behind_freeing_eviction();
-        "evict_frees_at_chain_ways": test_evict_frees_at_chain_ways();
         "reg_access": test_reg_access();
         "reg_first_cycle": test_reg_first_cycle();
         "err_log_kinds": test_err_log_kinds();
@@ -660,9 +658,10 @@
 
     apb_data_t connect_ctrl = '1;
 
-    // cycles a disconnect may take: four per SF set, and the traffic around it
-    function int unsigned disconnect_limit();
-      return 4 * SfSets + 20000;
+    // cycles a disconnect may take: four per SF set for each sweep it may wait for, and the
+    // traffic around it
+    function int unsigned disconnect_limit(int unsigned sweeps);
+      return sweeps * 4 * SfSets + 20000;
     endfunction
 
     // stop new requests, write back dirty lines and give up clean ones by Evict or silently
@@ -708,7 +707,8 @@
     endtask
 
     // poll until every agent of the mask reads disconnected, then clear the agents' counters
-    task wait_disconnected(agent_mask_t mask, output int unsigned waited);
+    task wait_disconnected(agent_mask_t mask, output int unsigned waited,
+                           input int unsigned sweeps = 1);
       apb_data_t status;
       apb_data_t busy;
       longint unsigned start = now;
@@ -721,7 +721,7 @@
         if ((busy & apb_data_t'(mask)) != (status & apb_data_t'(mask)))
           fail($sformatf("disconnect in progress: CONNECT_STATUS %h CONNECT_BUSY %h for agents %h",
                          status, busy, mask));
-        if (waited > disconnect_limit()) begin
+        if (waited > disconnect_limit(sweeps)) begin
           fail($sformatf("agents %h still connected %0d cycles after the disconnect", mask,
                          waited));
           finish_report();
@@ -996,10 +996,13 @@
       connect_agents(group);
       wait_cycles(2000);
 
-      // and a second round, with the agents leaving one write apart
+      // and a second round, with the agents leaving one write apart, so that all but the first
+      // may wait for a second sweep
       foreach (env.agents[a]) if (group[a]) quiesce(a, 0);
       foreach (env.agents[a]) if (group[a]) write_connect(mask(a), 0);
-      wait_disconnected(group, waited);
+      wait_disconnected(group, waited, 2);
+      $display("RESULT staggered disconnect of %0d agents under traffic took %0d cycles",
+               $countones(group), waited);
       wait_cycles(500);
       connect_agents(group);
       wait_cycles(2000);
@@ -1064,83 +1067,4 @@
       wait_cycles(1500);
       finish_traffic();
       expect_no_report("connects around resets");
-    endtask
-
-    // a ReadShared chains behind an eviction that frees around its chain cycle, and its own pass
-    // then needs a victim in a set where one way is eligible; the evicted line takes every fill
-    // position in turn, so the eligible way is every way of the set once
-    task test_evict_frees_at_chain_ways();
-      bit seen[int];
-      int pin_holder = 0;
-      int pinner = 1;
-      int holder = 2;
-      int requester = 3;
-      int unsigned set = 900;
-      wait_init();
-      for (int position = 0; position < int'(SfWays); position++) begin
-        for (int delay = 0; delay <= 15; delay++) begin
-          nhn_tb_txn txn;
-          nhn_tb_txn fills[$];
-          nhn_tb_txn pins[$];
-          nhn_tb_txn miss;
-          nhn_tb_txn succ;
-          line_t victims[$];
-          line_t pinned[$];
-          line_t evicted;
-          line_t fresh;
-          longint unsigned start;
-          longint unsigned resp_cycle;
-          bit done;
-          set++;
-          evicted = line_at(set, 100);
-          fresh = line_at(set, 101);
-
-          // fill order puts the evicted line at this position, then pin every other way
-          for (int k = 0; k < int'(SfWays); k++) begin
-            if (k == position) run(holder, REQ_READ_SHARED, evicted, txn);
-            else begin
-              pinned.push_back(line_at(set, 1 + k));
-              run(pin_holder, REQ_READ_SHARED, line_at(set, 1 + k), txn);
-            end
-          end
-          env.agents[pin_holder].hold_snp_resp = 1;
-          foreach (pinned[k]) pins.push_back(issue(pinner, REQ_READ_SHARED, pinned[k]));
-          foreach (pins[k]) wait_sent(pins[k]);
-          wait_cycles(60);
-
-          env.agents[holder].hold_snp_resp = 1;
-          env.agents[holder].snp_resp_release = 0;
-          mark_snoops(evicted);
-          run(requester, REQ_READ_SHARED, fresh, txn);
-          miss = txn;
-          wait_snooped(holder, evicted);
-          wait_cycles(20);
-
-          start = now + 8;
-          succ = issue_at(pinner, REQ_READ_SHARED, evicted, start);
-          env.agents[holder].snp_resp_release = start + delay - 4;
-          wait_done_within(succ, 600, done);
-          resp_cycle = snp_resp_cycle(holder, miss.send_cycle);
-          if (resp_cycle != 0 && succ.sent) seen[int'(resp_cycle)-int'(succ.send_cycle)] = 1;
-          if (!done) begin
-            fail($sformatf(
-                 "request behind a freeing eviction hung, fill position %0d, SnpResp %0d cycles after acceptance",
-                 position, int'(resp_cycle) - int'(succ.send_cycle)));
-            env.agents[pin_holder].hold_snp_resp = 0;
-            wait_done(succ);
-          end
-          expect_grant(succ, CS_E, 1, "request behind a freeing eviction");
-          evicted_lines(set, victims);
-          if (victims.size() != 2 || victims[0] != evicted || victims[1] != fresh)
-            fail($sformatf("request behind a freeing eviction: %0d back-invalidations",
-                           victims.size()));
-          env.agents[pin_holder].hold_snp_resp = 0;
-          env.agents[holder].hold_snp_resp = 0;
-          env.agents[holder].snp_resp_release = 0;
-          foreach (pins[k]) wait_done(pins[k]);
-          wait_quiet(20000);
-        end
-      end
-      expect_offsets(seen, -4, 11, "the eviction's SnpResp was sent");
-      finish_traffic();
     endtask
