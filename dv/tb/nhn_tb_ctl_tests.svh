@@ -658,10 +658,9 @@
 
     apb_data_t connect_ctrl = '1;
 
-    // cycles a disconnect may take: four per SF set for each sweep it may wait for, and the
-    // traffic around it
-    function int unsigned disconnect_limit(int unsigned sweeps);
-      return sweeps * 4 * SfSets + 20000;
+    // cycles a disconnect may take: four per SF set, and the traffic around it
+    function int unsigned disconnect_limit();
+      return 4 * SfSets + 20000;
     endfunction
 
     // stop new requests, write back dirty lines and give up clean ones by Evict or silently
@@ -707,8 +706,7 @@
     endtask
 
     // poll until every agent of the mask reads disconnected, then clear the agents' counters
-    task wait_disconnected(agent_mask_t mask, output int unsigned waited,
-                           input int unsigned sweeps = 1);
+    task wait_disconnected(agent_mask_t mask, output int unsigned waited);
       apb_data_t status;
       apb_data_t busy;
       longint unsigned start = now;
@@ -721,7 +719,7 @@
         if ((busy & apb_data_t'(mask)) != (status & apb_data_t'(mask)))
           fail($sformatf("disconnect in progress: CONNECT_STATUS %h CONNECT_BUSY %h for agents %h",
                          status, busy, mask));
-        if (waited > disconnect_limit(sweeps)) begin
+        if (waited > disconnect_limit()) begin
           fail($sformatf("agents %h still connected %0d cycles after the disconnect", mask,
                          waited));
           finish_report();
@@ -996,11 +994,11 @@
       connect_agents(group);
       wait_cycles(2000);
 
-      // and a second round, with the agents leaving one write apart, so that all but the first
-      // may wait for a second sweep
+      // and a second round, with the agents leaving one write apart, so that each joins the
+      // sweep at a different set
       foreach (env.agents[a]) if (group[a]) quiesce(a, 0);
       foreach (env.agents[a]) if (group[a]) write_connect(mask(a), 0);
-      wait_disconnected(group, waited, 2);
+      wait_disconnected(group, waited);
       $display("RESULT staggered disconnect of %0d agents under traffic took %0d cycles",
                $countones(group), waited);
       wait_cycles(500);
