@@ -1,4 +1,3 @@
-    // register, error log, connect and disconnect tests, and chains behind a freeing eviction
 
     function bit is_ctl_test(string name);
       case (name)
@@ -55,9 +54,9 @@
       end
     endtask
 
-    // an eviction tracker frees around the cycle a CleanInvalid to its line chains behind it,
-    // and a miss to the same set follows at once; the CleanInvalid needs no way and stays live
-    // while its Comp waits for a credit, so the miss must take the one eligible way meanwhile
+    // An eviction tracker frees around the cycle a CleanInvalid to its line chains behind it,
+    // and a miss to the same set follows at once. The CleanInvalid needs no way and stays live
+    // while its Comp waits for a credit, so the miss must take the one eligible way meanwhile.
     task test_chain_behind_freeing_eviction();
       bit seen[int];
       int pin_holder = 0;
@@ -93,7 +92,7 @@
         foreach (pins[k]) wait_sent(pins[k]);
         wait_cycles(100);
 
-        // the miss evicts the one free way; the eviction waits on the holder's response
+        // the miss evicts the one free way, and the eviction waits on the holder's response
         env.agents[holder].hold_snp_resp = 1;
         env.agents[holder].snp_resp_release = 0;
         mark_snoops(evicted);
@@ -301,8 +300,8 @@
       expect_no_report("register accesses");
     endtask
 
-    // the home in reset holds PREADY and irq_o low; released with an APB setup phase in the
-    // first cycle
+    // reset with PREADY and irq_o checked low, released with an APB setup phase in the first
+    // cycle
     task reset_with_access(int unsigned cycles, bit write, apb_addr_t addr, apb_data_t wdata,
                            output apb_data_t rdata, output bit slverr);
       @(negedge vif.clk);
@@ -473,8 +472,8 @@
       mark_errors();
     endtask
 
-    // every error kind of the specification but ERR_DISCONNECTED, one at a time, through APB and
-    // irq_o; ERR_DISCONNECTED is checked by the disconnect tests
+    // every error kind one at a time through APB and irq_o, except ERR_SECOND_REQ and
+    // ERR_DISCONNECTED, which have tests of their own
     task test_err_log_kinds();
       nhn_tb_txn txn;
       nhn_tb_txn held;
