@@ -1,4 +1,3 @@
-
     function bit is_ctl_test(string name);
       case (name)
         "chain_behind_freeing_eviction", "reg_access", "reg_first_cycle", "err_log_kinds",
