@@ -811,40 +811,163 @@ message. Beats of different IDs may interleave at R.
 I/O-coherent port
 -----------------
 
-The I/O port is specified here and is built in a later landing. Until then
-every ready is held low and nothing is returned.
+The I/O port is an AXI4 subordinate (``s_axi_*``) with 128-bit data, 4-bit IDs and
+44-bit addresses. Every address is coherent memory, so DECERR is never returned.
+The port splits each burst into line operations, which enter the home as
+requests from source ``NumAgents`` and are ordered there like the agents'
+requests.
 
-The port splits each burst (INCR or WRAP, sizes up to 16 bytes) into line
-operations. A FIXED burst, or an INCR burst that crosses a 4 KiB boundary, is not
-split and is answered with SLVERR (R beats with SLVERR, or one B with SLVERR).
-A line operation takes one of the port's line slots before it enters the home.
-At least one slot is kept for reads and one for writes. A write line operation
-enters only once all its data beats are in its slot. A line operation waits
-until every older I/O operation to the same line has completed.
-
-.. list-table::
+.. list-table:: Line operations
    :header-rows: 1
 
    * - Operation
      - Home action
      - SF after
-   * - Read
+   * - IoRead
      - SnpOnce to the owner (to every holder if unknown) when the SF is U or O,
        returned data if any, else memory read. Dirty data returned by SnpOnce is
        not written to memory
      - unchanged
-   * - Full-line write
+   * - IoWriteFull
      - SnpMakeInvalid to every holder, memory write without a read
      - I
-   * - Partial write
+   * - IoWritePartial
      - SnpUnique to every holder, merge into returned dirty data or a memory
        read, full-line write
      - I
 
-R data and B responses are returned in AXI order per ID. B is sent once every
-line of the burst holds its memory B. A memory read error in a partial write
-suppresses that line's write and the burst ends with SLVERR. Up to 32 bursts may
-be outstanding.
+Bursts served
+~~~~~~~~~~~~~
+
+A burst is served when every check below passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Served
+   * - AxBURST
+     - INCR (1) or WRAP (2)
+   * - AxSIZE
+     - 0 to 4 (1 to 16 bytes)
+   * - AxLEN
+     - 0 to 255 for INCR, and 1, 3, 7 or 15 for WRAP
+   * - AxADDR
+     - any byte address for INCR, aligned to the size for WRAP
+   * - 4 KiB
+     - the last byte of an INCR burst lies in the 4 KiB page of its first byte
+
+Beat addresses follow the AXI4 rules. The first beat of an unaligned INCR burst
+carries the bytes from its address to the end of its size-aligned container, and
+every later beat is aligned to the size. A beat carries its bytes on the lanes
+of their addresses modulo 16. In R the other lanes are driven with the bytes of
+the same line at those lane positions and must be ignored. In W only the bytes
+whose lanes belong to the beat and whose WSTRB bit is set are written, and every
+other strobe bit is ignored. Bytes of a line that no beat enables keep their
+value.
+
+Bursts not served
+~~~~~~~~~~~~~~~~~
+
+A burst that fails any check (a FIXED burst or AxBURST = 3, AxSIZE above 4, an
+INCR burst that crosses 4 KiB, a WRAP burst whose length is not 2, 4, 8 or 16
+beats or whose address is not aligned to the size) is answered with SLVERR and
+sends nothing to the home. No line, SF entry or register changes and no error is
+logged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Burst
+     - Response
+   * - Read
+     - AxLEN + 1 R beats, each with RRESP = SLVERR, RLAST on the last one and
+       RDATA undefined
+   * - Write
+     - AxLEN + 1 W beats accepted and discarded, then one B with BRESP = SLVERR
+
+An answer to a burst not served keeps its place in the order of its ID like any
+other burst.
+
+Line operations
+~~~~~~~~~~~~~~~
+
+A served burst is split into one line operation for each run of consecutive beats
+that fall in one 64-byte line. An INCR burst of AxLEN + 1 beats of size 2^s
+starting at address A makes as many operations as lines it touches. A WRAP burst
+whose container (beats times size) is 64 bytes or less makes one operation. A
+WRAP burst with a 128 or 256-byte container makes one operation per line in
+beat order, and when its start is not line aligned the last run returns to the
+start line, which then gets a second operation.
+
+A write line operation is IoWriteFull when the burst's enabled bytes in that line
+cover all 64 bytes, and IoWritePartial otherwise (also when no byte is enabled).
+Each line operation carries request class AxQOS[3:2], so QoS 12 to 15 is class 3,
+the highest.
+
+A line operation takes one of the port's line slots (``NumIoSlots``: 8 in the large
+build, 4 in the small, 2 in the formal) and keeps it until its data has left the
+port. A read takes its slot when it is sent to the home and releases it after its
+last R beat. A write takes its slot with its first W beat and releases it when
+the home has the line's memory B. A burst not served takes no slot. At least one
+slot is kept for reads and one for writes: a read is not given the last free
+slot while no write holds a slot, and the other way round. A write line operation
+is sent to the home only once every W beat of that line is in its slot, and
+WREADY is low while the next beat needs a slot and none can be given.
+
+A line operation is sent to the home only when every line operation sent before
+it to the same line has completed. A read is complete when the home has returned
+its data, and a write when the home has its memory B (or has suppressed its
+write). Reads and writes are sent in the order of their own channel, but the
+order in which a read and a write that are outstanding together are sent is
+free. A master that needs its write to be seen by a read waits for B. At most
+one line operation is sent per cycle.
+
+Order and outstanding bursts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Up to 16 read and 16 write bursts, 32 in all, may be outstanding. A read is
+outstanding from its AR handshake to its last R beat, and a write from its AW
+handshake to its B. ARREADY is low while 16 reads are outstanding, and AWREADY
+while 16 writes are.
+
+R beats and B responses of one ID are returned in the order of the AR or AW
+handshakes of that ID. Bursts of different IDs complete in any order, and R
+beats of different IDs may interleave. W beats are taken in AW order, and WREADY
+stays low until the AW of the beat's burst has been accepted. WLAST is not used:
+the port counts AxLEN + 1 beats.
+
+B is sent once every line of the burst holds its memory B (or its write was
+suppressed). R backpressure never stops writes and B backpressure never stops
+reads, because the two directions have their own outstanding limits and their
+own reserved slots.
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Response
+   * - Memory read error on an IoRead
+     - RRESP = SLVERR on every R beat of that line, OKAY on the other lines
+   * - Memory read error in an IoWritePartial merge
+     - that line is not written, BRESP = SLVERR on the burst
+   * - Memory write error (B not OKAY)
+     - BRESP = SLVERR on the burst
+
+The home logs these errors with source ``NumAgents``. A burst's other lines are
+written or read normally.
+
+Reset
+~~~~~
+
+While ``rst_ni`` is low every port ready and valid is low, and everything the port
+held is lost. After reset ARREADY, AWREADY and WREADY stay low until the SF walk
+has ended. They are first asserted in the cycle after the walk ends, which is the
+cycle of the agents' first credit pulse, and an AR or AW presented in that cycle
+is accepted.
 
 Registers
 ---------
