@@ -1,5 +1,6 @@
 rtl/pkg/nhn_pkg.sv
 rtl/pkg/nhn_trk_pkg.sv
+rtl/pkg/nhn_io_pkg.sv
 rtl/ram/nhn_ram_sp.sv
 rtl/ram/nhn_ram_2p.sv
 rtl/core/nhn_rr_arb.sv
@@ -23,4 +24,9 @@ rtl/core/nhn_data_buf.sv
 rtl/core/nhn_data_path.sv
 rtl/core/nhn_write_track.sv
 rtl/core/nhn_mem_port.sv
+rtl/core/nhn_io_rd.sv
+rtl/core/nhn_io_wr.sv
+rtl/core/nhn_io_slots.sv
+rtl/core/nhn_io_r.sv
+rtl/core/nhn_io_port.sv
 rtl/top/nhn_top.sv

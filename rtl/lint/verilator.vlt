@@ -7,12 +7,10 @@ lint_off -rule SYNCASYNCNET
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/cfg/*.sv"
 
-// the I/O-coherent port and the register unit are not built yet: their inputs, the
-// error reports and the occupancy counts they consume have no load in nhn_top
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*s_axi_*"
+// the register unit is not built yet: its inputs, the error reports and the occupancy
+// counts it consumes have no load in nhn_top
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*apb_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*err*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*_count*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*pipe_pass*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*snp_owed*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/nhn_top.sv" -match "*io_req_credit_o*"

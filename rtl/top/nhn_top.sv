@@ -238,6 +238,20 @@ module nhn_top
   logic                                  mem_err_valid;
   err_t                                  mem_err;
 
+  // I/O line operations between the port and the home
+  logic                                  io_req_valid;
+  req_t                                  io_req;
+  logic                                  io_req_credit;
+  logic                                  io_wd_rd;
+  slot_t                                 io_wd_slot;
+  logic                                  io_wd_beat;
+  beat_t                                 io_wd_data;
+  beat_strb_t                            io_wd_strb;
+  logic                                  io_rdata_valid;
+  io_rdata_t                             io_rdata;
+  logic                                  io_wdone_valid;
+  io_wdone_t                             io_wdone;
+
   nhn_ingress u_ingress (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -246,9 +260,9 @@ module nhn_top
       .req_valid_i       (req_valid_i),
       .req_flit_i        (req_flit_i),
       .req_credit_o      (req_credit_o),
-      .io_req_valid_i    (1'b0),
-      .io_req_i          ('0),
-      .io_req_credit_o   (),
+      .io_req_valid_i    (io_req_valid),
+      .io_req_i          (io_req),
+      .io_req_credit_o   (io_req_credit),
       .new_valid_o       (new_valid),
       .new_req_o         (new_req),
       .new_slot_o        (new_slot),
@@ -520,23 +534,72 @@ module nhn_top
       .err_o             (mem_err)
   );
 
-  // I/O port not yet built: nothing is accepted and nothing is returned
-  assign s_axi_awready_o = 1'b0;
-  assign s_axi_wready_o  = 1'b0;
-  assign s_axi_bvalid_o  = 1'b0;
-  assign s_axi_bid_o     = '0;
-  assign s_axi_bresp_o   = 2'b00;
-  assign s_axi_arready_o = 1'b0;
-  assign s_axi_rvalid_o  = 1'b0;
-  assign s_axi_rid_o     = '0;
-  assign s_axi_rdata_o   = '0;
-  assign s_axi_rresp_o   = 2'b00;
-  assign s_axi_rlast_o   = 1'b0;
+  // I/O-coherent port
+  nhn_io_port u_io_port (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done),
+      .s_axi_awvalid_i (s_axi_awvalid_i),
+      .s_axi_awready_o (s_axi_awready_o),
+      .s_axi_awid_i    (s_axi_awid_i),
+      .s_axi_awaddr_i  (s_axi_awaddr_i),
+      .s_axi_awlen_i   (s_axi_awlen_i),
+      .s_axi_awsize_i  (s_axi_awsize_i),
+      .s_axi_awburst_i (s_axi_awburst_i),
+      .s_axi_awqos_i   (s_axi_awqos_i),
+      .s_axi_wvalid_i  (s_axi_wvalid_i),
+      .s_axi_wready_o  (s_axi_wready_o),
+      .s_axi_wdata_i   (s_axi_wdata_i),
+      .s_axi_wstrb_i   (s_axi_wstrb_i),
+      .s_axi_wlast_i   (s_axi_wlast_i),
+      .s_axi_bvalid_o  (s_axi_bvalid_o),
+      .s_axi_bready_i  (s_axi_bready_i),
+      .s_axi_bid_o     (s_axi_bid_o),
+      .s_axi_bresp_o   (s_axi_bresp_o),
+      .s_axi_arvalid_i (s_axi_arvalid_i),
+      .s_axi_arready_o (s_axi_arready_o),
+      .s_axi_arid_i    (s_axi_arid_i),
+      .s_axi_araddr_i  (s_axi_araddr_i),
+      .s_axi_arlen_i   (s_axi_arlen_i),
+      .s_axi_arsize_i  (s_axi_arsize_i),
+      .s_axi_arburst_i (s_axi_arburst_i),
+      .s_axi_arqos_i   (s_axi_arqos_i),
+      .s_axi_rvalid_o  (s_axi_rvalid_o),
+      .s_axi_rready_i  (s_axi_rready_i),
+      .s_axi_rid_o     (s_axi_rid_o),
+      .s_axi_rdata_o   (s_axi_rdata_o),
+      .s_axi_rresp_o   (s_axi_rresp_o),
+      .s_axi_rlast_o   (s_axi_rlast_o),
+      .io_req_valid_o  (io_req_valid),
+      .io_req_o        (io_req),
+      .io_req_credit_i (io_req_credit),
+      .io_wd_rd_i      (io_wd_rd),
+      .io_wd_slot_i    (io_wd_slot),
+      .io_wd_beat_i    (io_wd_beat),
+      .io_wd_data_o    (io_wd_data),
+      .io_wd_strb_o    (io_wd_strb),
+      .io_rdata_valid_i(io_rdata_valid),
+      .io_rdata_i      (io_rdata),
+      .io_wdone_valid_i(io_wdone_valid),
+      .io_wdone_i      (io_wdone)
+  );
+
+  // home side of the I/O line operations, idle until the trackers serve them
+  assign io_wd_rd       = 1'b0;
+  assign io_wd_slot     = '0;
+  assign io_wd_beat     = 1'b0;
+  assign io_rdata_valid = 1'b0;
+  assign io_rdata       = '0;
+  assign io_wdone_valid = 1'b0;
+  assign io_wdone       = '0;
+
+  logic unused_io_wd;
+  assign unused_io_wd  = ^{io_wd_data, io_wd_strb};
 
   // register unit not yet built: every access completes at once with an error
-  assign apb_pready_o    = 1'b1;
-  assign apb_prdata_o    = '0;
-  assign apb_pslverr_o   = apb_psel_i;
-  assign irq_o           = 1'b0;
+  assign apb_pready_o  = 1'b1;
+  assign apb_prdata_o  = '0;
+  assign apb_pslverr_o = apb_psel_i;
+  assign irq_o         = 1'b0;
 
 endmodule
