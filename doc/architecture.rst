@@ -40,7 +40,10 @@ Units
    * - ``nhn_mem_port``
      - AR and AW issue, write-tracking table, read-after-write and
        write-after-write holds, B handling
-   * - I/O port, atomic unit, register unit
+   * - ``nhn_io_port``
+     - I/O-coherent port: AR and AW checks, splitting into line operations,
+       line slots, same-line hold, credits toward the ingress, R and B order
+   * - Atomic unit, register unit
      - Later landings
 
 Request pipeline
@@ -220,6 +223,86 @@ ways, 7 for 8), so every SF change is a read-modify-write of the whole set.
 Both builds stay below the limit of 40 bits per line. The cached capacity they
 track is 16 x 512 KiB = 8 MiB and 4 x 256 KiB = 1 MiB, exactly one entry per
 cached line.
+
+I/O port
+--------
+
+The I/O port turns AXI bursts into line operations and keeps the data of each
+line in a line slot on the port side, so nothing in the home waits for the DMA
+master. It has four parts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Function
+   * - ``nhn_io_rd``
+     - AR checks, a 16-entry burst queue and the read splitter, which offers one
+       line run per cycle
+   * - ``nhn_io_wr``
+     - AW checks, 16 write tags with their per-ID age masks, W intake into write
+       slots, the queue of complete write lines and B selection
+   * - ``nhn_io_slots``
+     - Slot state, line storage with byte enables, slot reservation, the
+       same-line compare and the registered write-data port toward the home
+   * - ``nhn_io_r``
+     - R selection by per-ID age mask and beat generation for narrow, unaligned
+       and wrapping bursts
+
+A burst is checked when its address is accepted. A burst that is not served
+keeps only its beat count and travels through the same queues, so its SLVERR
+answer takes its place in the order of its ID without a separate path. The
+splitter works from the burst's current line offset, its size and the
+remaining beat count. The beats left in the line are the line size less the
+size-aligned offset, shifted right by the size, so no divide is needed. A wrap
+container of at most one line is handled inside the line by masking the
+offset, and a larger one by wrapping the low line-address bits.
+
+Slots are allocated from one pool of ``NumIoSlots``. A read takes the lowest
+free slot at issue and a write the highest free slot with its first W beat, so
+both can allocate in one cycle. Neither may take the last free slot while the
+other direction holds none. When both could take the single free slot, they
+alternate by cycle. The data store is 512 bits per slot held in flops (4,096
+bits in the large build, at the limit where a RAM macro would be needed), with
+64 byte enables per slot for writes. W beats and home read data never write the
+same slot, so the store has two independent write ports.
+
+Order uses age masks rather than queues. A read line records, when it takes its
+slot, the other read slots of its ID. It may start on R once all of them have
+left. A write tag records the older write tags of its ID at AW, and its B is
+chosen once its W beats are in, every line has its write-done, and no older tag
+of the ID is waiting. Both masks are cleared column-wise as entries leave, and
+the oldest eligible entry of every ID is always free to go, so neither
+direction can block the other.
+
+Line operations are issued at most one per cycle, alternating between reads and
+writes when both are ready. The issue checks a credit, and compares the line
+with the line of every slot whose operation is still at the home. A held
+operation stalls its own direction only. The request is registered toward the
+ingress, and the slot index is its ``txn_id``.
+
+.. list-table:: I/O port rates
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Figure
+     - Arithmetic
+     - Result
+   * - AXI data
+     - 16 bytes per beat, one beat per cycle on R and on W
+     - 0.25 lines per cycle each way
+   * - Home read data
+     - 2 beats of ``io_rdata`` per line
+     - 0.5 lines per cycle
+   * - Read slots, 120-cycle memory
+     - a read slot is held for about 130 cycles from issue to its last R beat,
+       with at most ``NumIoSlots`` - 1 slots in use by reads
+     - 0.054 (large), 0.023 (small) lines per cycle
+
+The slot count, not the port logic, bounds the bandwidth against the 120-cycle
+memory. The unit testbench measures the issue rate with a home model that
+answers without delay.
 
 Budgets
 -------

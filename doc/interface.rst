@@ -907,8 +907,8 @@ the highest.
 
 A line operation takes one of the port's line slots (``NumIoSlots``: 8 in the large
 build, 4 in the small, 2 in the formal) and keeps it until its data has left the
-port. A read takes its slot when it is sent to the home and releases it after its
-last R beat. A write takes its slot with its first W beat and releases it when
+port. A read takes its slot when it is sent to the home and releases it when its
+last R beat is presented on R. A write takes its slot with its first W beat and releases it when
 the home has the line's memory B. A burst not served takes no slot. At least one
 slot is kept for reads and one for writes: a read is not given the last free
 slot while no write holds a slot, and the other way round. A write line operation
