@@ -41,7 +41,7 @@ the model results document.
      - critical
      - The I/O port owns line slots for its data and merges. R toward memory never
        waits for I/O order or the DMA's RREADY.
-     - planned with the I/O port, which is not built yet
+     - at the port: ``large/io_port/order``, ``large/io_port/copy`` and their small-build runs (home data returned out of order and held in slots until R order allows); the top-level test waits for the home side of the I/O operations
    * - R4
      - An M holder's CleanShared leaves memory stale, and an O holder's ReadUnique
        overwrites its own dirty copy with memory data.
@@ -118,7 +118,7 @@ the model results document.
      - critical
      - At least one slot is kept for reads and one for writes, and a write line
        enters only with all its data.
-     - planned with the I/O port, which is not built yet
+     - at the port: ``large/io_port/copy`` and ``small/io_port/copy`` (RREADY held low until every write has its B), and every ``io_port`` test checks that a write line is sent only with all its beats; the top-level test waits for the home side
    * - S3
      - A woken successor has no way pin, so its line can be evicted before it
        re-enters, repeatedly.
@@ -139,7 +139,7 @@ the model results document.
      - critical
      - The I/O port holds a line operation until older I/O operations to the same
        line complete.
-     - planned with the I/O port, which is not built yet
+     - at the port: ``large/io_port/hold`` and ``small/io_port/hold`` (three lines, mixed reads and writes, the home model flags a second operation to a line it still holds); the top-level test waits for the home side
    * - S6
      - Live evictions were not counted against the eviction reserve, so the reserve
        of 2 ran dry under an SF-full stream and misses replayed.

@@ -39,9 +39,9 @@ package nhn_io_model_pkg;
     int     qos;
     bit     bad;
     int     strb_mode;
-    longint beat_addr[$];
-    int     beat_op[$];
-    line_op   ops[$];
+    longint beat_addr  [$];
+    int     beat_op    [$];
+    line_op ops        [$];
     int     beats_done;
     int     w_sent;
     int     w_seen;
@@ -58,7 +58,7 @@ package nhn_io_model_pkg;
 
       bytes = 64'd1 << size;
       beats = len + 1;
-      bad = 0;
+      bad   = 0;
       if (kind != BurstIncr && kind != BurstWrap) bad = 1;
       if (size > 4) bad = 1;
       if (!bad && kind == BurstIncr) begin

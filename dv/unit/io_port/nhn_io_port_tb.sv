@@ -18,61 +18,61 @@ module nhn_io_port_tb;
   localparam int unsigned HomeWriteBack = 3;
 
   class home_op;
-    line_op   op;
-    int     slot;
-    int     state;
-    longint ready_at;
+    line_op       op;
+    int           slot;
+    int           state;
+    longint       ready_at;
     bit     [1:0] beats_read;
   endclass
 
-  logic       clk;
-  logic       rst_n;
-  logic       init_done;
+  logic             clk;
+  logic             rst_n;
+  logic             init_done;
 
-  logic       awvalid;
-  logic       awready;
-  io_id_t     awid;
-  addr_t      awaddr;
-  logic [7:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic [3:0] awqos;
-  logic       wvalid;
-  logic       wready;
-  io_data_t   wdata;
-  io_strb_t   wstrb;
-  logic       wlast;
-  logic       bvalid;
-  logic       bready;
-  io_id_t     bid;
-  logic [1:0] bresp;
-  logic       arvalid;
-  logic       arready;
-  io_id_t     arid;
-  addr_t      araddr;
-  logic [7:0] arlen;
-  logic [2:0] arsize;
-  logic [1:0] arburst;
-  logic [3:0] arqos;
-  logic       rvalid;
-  logic       rready;
-  io_id_t     rid;
-  io_data_t   rdata;
-  logic [1:0] rresp;
-  logic       rlast;
+  logic             awvalid;
+  logic             awready;
+  io_id_t           awid;
+  addr_t            awaddr;
+  logic       [7:0] awlen;
+  logic       [2:0] awsize;
+  logic       [1:0] awburst;
+  logic       [3:0] awqos;
+  logic             wvalid;
+  logic             wready;
+  io_data_t         wdata;
+  io_strb_t         wstrb;
+  logic             wlast;
+  logic             bvalid;
+  logic             bready;
+  io_id_t           bid;
+  logic       [1:0] bresp;
+  logic             arvalid;
+  logic             arready;
+  io_id_t           arid;
+  addr_t            araddr;
+  logic       [7:0] arlen;
+  logic       [2:0] arsize;
+  logic       [1:0] arburst;
+  logic       [3:0] arqos;
+  logic             rvalid;
+  logic             rready;
+  io_id_t           rid;
+  io_data_t         rdata;
+  logic       [1:0] rresp;
+  logic             rlast;
 
-  logic       io_req_valid;
-  req_t       io_req;
-  logic       io_req_credit;
-  logic       io_wd_rd;
-  slot_t      io_wd_slot;
-  logic       io_wd_beat;
-  beat_t      io_wd_data;
-  beat_strb_t io_wd_strb;
-  logic       io_rdata_valid;
-  io_rdata_t  io_rdata;
-  logic       io_wdone_valid;
-  io_wdone_t  io_wdone;
+  logic             io_req_valid;
+  req_t             io_req;
+  logic             io_req_credit;
+  logic             io_wd_rd;
+  slot_t            io_wd_slot;
+  logic             io_wd_beat;
+  beat_t            io_wd_data;
+  beat_strb_t       io_wd_strb;
+  logic             io_rdata_valid;
+  io_rdata_t        io_rdata;
+  logic             io_wdone_valid;
+  io_wdone_t        io_wdone;
 
   nhn_io_port u_dut (
       .clk_i           (clk),
@@ -151,14 +151,14 @@ module nhn_io_port_tb;
   int         rate_len;
 
   // master
-  axi_burst    ar_plan[$];
-  axi_burst    aw_plan[$];
-  axi_burst    w_plan[$];
-  axi_burst    w_mon[$];
-  axi_burst    ar_cur;
-  axi_burst    aw_cur;
-  axi_burst    r_exp[NumIds][$];
-  axi_burst    b_exp[NumIds][$];
+  axi_burst   ar_plan         [         $];
+  axi_burst   aw_plan         [         $];
+  axi_burst   w_plan          [         $];
+  axi_burst   w_mon           [         $];
+  axi_burst   ar_cur;
+  axi_burst   aw_cur;
+  axi_burst   r_exp           [    NumIds] [$];
+  axi_burst   b_exp           [    NumIds] [$];
   int         serial;
   int         rd_out;
   int         wr_out;
@@ -167,16 +167,16 @@ module nhn_io_port_tb;
   bit         w_fire;
 
   // home
-  line_op       rd_ops[$];
-  line_op       wr_ops[$];
-  line_op       slot_op[NumIoSlots];
-  home_op     home[$];
-  line_data_t mem[longint];
+  line_op     rd_ops          [         $];
+  line_op     wr_ops          [         $];
+  line_op     slot_op         [NumIoSlots];
+  home_op     home            [         $];
+  line_data_t mem             [longint];
   int         credits_port;
   int         credits_owed;
   int         credits_initial;
   bit         wd_armed;
-  line_op       wd_op;
+  line_op     wd_op;
   int         wd_beat;
 
   // progress and results
@@ -221,7 +221,7 @@ module nhn_io_port_tb;
   // stimulus
   function automatic axi_burst new_burst(bit is_write);
     axi_burst burst = new();
-    int      roll;
+    int       roll;
     burst.is_write = is_write;
     burst.serial = serial++;
     burst.id = range(0, id_count - 1);
@@ -231,7 +231,7 @@ module nhn_io_port_tb;
     burst.kind = chance(75) ? BurstIncr : BurstWrap;
     burst.addr = ((line_base + longint'(range(0, line_range - 1))) << 6) + longint'(range(0, 63));
     if (burst.kind == BurstWrap) begin
-      burst.len = (1 << range(1, 4)) - 1;
+      burst.len  = (1 << range(1, 4)) - 1;
       burst.addr = burst.addr & ~((64'd1 << burst.size) - 1);
     end else begin
       burst.len = chance(pct_long) ? range(0, 255) : range(0, max_len);
@@ -253,16 +253,16 @@ module nhn_io_port_tb;
           burst.kind = BurstIncr;
           burst.size = 4;
           burst.addr = ((burst.addr >> 12) << 12) + 4096 - 16 * range(1, 4);
-          burst.len = range(4, 20);
+          burst.len  = range(4, 20);
         end
         4: begin
           burst.kind = BurstWrap;
-          burst.len = 2 * range(1, 7);
+          burst.len  = 2 * range(1, 7);
         end
         default: begin
           burst.kind = BurstWrap;
           burst.size = range(1, 4);
-          burst.len = 3;
+          burst.len  = 3;
           burst.addr = (burst.addr & ~64'hF) | 64'd1;
         end
       endcase
@@ -272,7 +272,7 @@ module nhn_io_port_tb;
   endfunction
 
   function automatic axi_burst fixed_burst(bit is_write, longint addr, int len, int size, int kind,
-                                          int strb_mode);
+                                           int strb_mode);
     axi_burst burst = new();
     burst.is_write = is_write;
     burst.serial = serial++;
@@ -395,7 +395,7 @@ module nhn_io_port_tb;
           2: wstrb = '0;
           default: wstrb = io_strb_t'($urandom);
         endcase
-        wlast = (burst.w_sent == burst.len);
+        wlast  = (burst.w_sent == burst.len);
         wvalid = 1'b1;
         burst.w_sent++;
         if (burst.w_sent == burst.len + 1) void'(w_plan.pop_front());
@@ -431,20 +431,20 @@ module nhn_io_port_tb;
 
     // read data, beat 0 before beat 1
     io_rdata_valid = 1'b0;
-    eligible = home.find_index(item) with (!item.op.is_write && item.state != HomeBuffered
-        && item.ready_at <= cycle);
+    eligible = home.find_index(item)
+        with (!item.op.is_write && item.state != HomeBuffered && item.ready_at <= cycle);
     if (eligible.size() != 0) begin
-      home_op entry = home[eligible[range(0, eligible.size() - 1)]];
+      home_op entry = home[eligible[range(0, eligible.size()-1)]];
       bit second = (entry.state == HomeSecondBeat);
       if (!second) begin
         entry.op.data = mem_read(entry.op.line);
-        entry.op.err = chance(pct_err);
+        entry.op.err  = chance(pct_err);
       end
       io_rdata_valid = 1'b1;
-      io_rdata.slot = slot_t'(entry.slot);
-      io_rdata.beat = second;
-      io_rdata.err = entry.op.err;
-      io_rdata.data = entry.op.err ? beat_t'({8{$urandom}}) : entry.op.data[second*256+:256];
+      io_rdata.slot  = slot_t'(entry.slot);
+      io_rdata.beat  = second;
+      io_rdata.err   = entry.op.err;
+      io_rdata.data  = entry.op.err ? beat_t'({8{$urandom}}) : entry.op.data[second*256+:256];
       if (second) begin
         entry.op.served = 1;
         entry.op.done = 1;
@@ -458,10 +458,10 @@ module nhn_io_port_tb;
 
     // write data read from the slot, in any beat order and sometimes twice
     io_wd_rd = 1'b0;
-    eligible = home.find_index(item) with (item.op.is_write && item.state == HomeWaiting
-        && item.ready_at <= cycle);
+    eligible = home.find_index(item)
+        with (item.op.is_write && item.state == HomeWaiting && item.ready_at <= cycle);
     if (eligible.size() != 0) begin
-      home_op entry = home[eligible[range(0, eligible.size() - 1)]];
+      home_op entry = home[eligible[range(0, eligible.size()-1)]];
       int beat = range(0, 1);
       if (entry.beats_read[beat] && !chance(20)) beat = 1 - beat;
       entry.beats_read[beat] = 1'b1;
@@ -478,7 +478,7 @@ module nhn_io_port_tb;
     io_wdone_valid = 1'b0;
     eligible = home.find_index(item) with (item.state == HomeWriteBack && item.ready_at <= cycle);
     if (eligible.size() != 0) begin
-      home_op entry = home[eligible[range(0, eligible.size() - 1)]];
+      home_op entry = home[eligible[range(0, eligible.size()-1)]];
       entry.op.err = chance(pct_err);
       if (!entry.op.err) begin
         line_data_t line = mem_read(entry.op.line);
@@ -498,7 +498,7 @@ module nhn_io_port_tb;
 
   // checks on every clock edge
   function automatic void check_request();
-    line_op   op;
+    line_op op;
     int     slot;
     longint line;
     if (!io_req_valid) return;
@@ -531,8 +531,8 @@ module nhn_io_port_tb;
       op = wr_ops.pop_front();
       if (!op.complete) fail($sformatf("write to line %0h sent before all its data", line));
       if ((op.strb == '1) != (io_req.opcode == REQ_IO_WRITE_FULL)) begin
-        fail($sformatf("write to line %0h sent as %s with strobes %h", line,
-                       io_req.opcode.name(), op.strb));
+        fail($sformatf(
+             "write to line %0h sent as %s with strobes %h", line, io_req.opcode.name(), op.strb));
       end
     end else begin
       fail($sformatf("opcode %0d is not an I/O line operation", io_req.opcode));
@@ -546,7 +546,8 @@ module nhn_io_port_tb;
       end
     end
     if (slot_op[slot] != null) begin
-      if (!slot_op[slot].done) fail($sformatf("slot %0d reused while its line is at the home", slot));
+      if (!slot_op[slot].done)
+        fail($sformatf("slot %0d reused while its line is at the home", slot));
       // the last beat may still wait in the R register
       if (!slot_op[slot].is_write && slot_op[slot].r_sent + 1 < slot_op[slot].beats) begin
         fail($sformatf("slot %0d reused before its R beats were presented", slot));
@@ -572,14 +573,15 @@ module nhn_io_port_tb;
       end
       for (int byte_idx = 0; byte_idx < 32; byte_idx++) begin
         if (strb[wd_beat*32+byte_idx] && io_wd_data[byte_idx*8+:8] != data[(wd_beat*32+byte_idx)*8+:8]) begin
-          fail($sformatf("write data byte %0d of line %0h wrong", wd_beat * 32 + byte_idx, wd_op.line));
+          fail($sformatf(
+               "write data byte %0d of line %0h wrong", wd_beat * 32 + byte_idx, wd_op.line));
           break;
         end
       end
     end
     wd_armed = io_wd_rd;
     if (io_wd_rd) begin
-      wd_op = slot_op[io_wd_slot];
+      wd_op   = slot_op[io_wd_slot];
       wd_beat = int'(io_wd_beat);
     end
   endfunction
@@ -623,9 +625,9 @@ module nhn_io_port_tb;
       end
       burst = w_mon[0];
       if (!burst.bad) begin
-        int   beat = burst.w_seen;
+        int beat = burst.w_seen;
         line_op op = burst.ops[burst.beat_op[beat]];
-        int   base = int'(burst.beat_addr[beat] & 48);
+        int base = int'(burst.beat_addr[beat] & 48);
         for (int lane = burst.lane_low(beat); lane <= burst.lane_high(beat); lane++) begin
           if (wstrb[lane]) begin
             op.data[(base+lane)*8+:8] = wdata[lane*8+:8];
@@ -642,8 +644,8 @@ module nhn_io_port_tb;
     // R
     if (rvalid && rready) begin
       axi_burst burst;
-      int      beat;
-      int      expect_resp;
+      int       beat;
+      int       expect_resp;
       last_progress = cycle;
       r_beats++;
       if (r_beats > 1 && int'(rid) != last_rid) id_switches++;
@@ -657,14 +659,21 @@ module nhn_io_port_tb;
       expect_resp = RespSlvErr;
       if (!burst.bad) begin
         line_op op = burst.ops[burst.beat_op[beat]];
-        int   base = int'(burst.beat_addr[beat] & 48);
+        int base = int'(burst.beat_addr[beat] & 48);
         if (!op.served) fail($sformatf("R beat of line %0h before the home returned it", op.line));
         expect_resp = op.err ? RespSlvErr : RespOkay;
         if (!op.err) begin
           for (int lane = burst.lane_low(beat); lane <= burst.lane_high(beat); lane++) begin
             if (rdata[lane*8+:8] != op.data[(base+lane)*8+:8]) begin
-              fail($sformatf("ID %0d burst %0d beat %0d lane %0d: %h, expected %h", rid,
-                             burst.serial, beat, lane, rdata[lane*8+:8], op.data[(base+lane)*8+:8]));
+              fail($sformatf(
+                   "ID %0d burst %0d beat %0d lane %0d: %h, expected %h",
+                   rid,
+                   burst.serial,
+                   beat,
+                   lane,
+                   rdata[lane*8+:8],
+                   op.data[(base+lane)*8+:8]
+                   ));
               break;
             end
           end
@@ -672,8 +681,14 @@ module nhn_io_port_tb;
         op.r_sent++;
       end
       if (int'(rresp) != expect_resp) begin
-        fail($sformatf("ID %0d burst %0d beat %0d RRESP %0d, expected %0d", rid, burst.serial,
-                       beat, rresp, expect_resp));
+        fail($sformatf(
+             "ID %0d burst %0d beat %0d RRESP %0d, expected %0d",
+             rid,
+             burst.serial,
+             beat,
+             rresp,
+             expect_resp
+             ));
       end
       if (rlast != (beat == burst.len)) fail($sformatf("RLAST wrong on beat %0d", beat));
       burst.beats_done++;
@@ -687,7 +702,7 @@ module nhn_io_port_tb;
     // B
     if (bvalid && bready) begin
       axi_burst burst;
-      int      expect_resp;
+      int       expect_resp;
       last_progress = cycle;
       if (b_exp[bid].size() == 0) begin
         fail($sformatf("B for ID %0d with no write outstanding", bid));
@@ -697,12 +712,13 @@ module nhn_io_port_tb;
       if (burst.w_seen != burst.len + 1) fail("B before the last W beat");
       expect_resp = burst.bad ? RespSlvErr : RespOkay;
       foreach (burst.ops[index]) begin
-        if (!burst.ops[index].done) fail($sformatf("B before line %0h was written", burst.ops[index].line));
+        if (!burst.ops[index].done)
+          fail($sformatf("B before line %0h was written", burst.ops[index].line));
         if (burst.ops[index].err) expect_resp = RespSlvErr;
       end
       if (int'(bresp) != expect_resp) begin
-        fail($sformatf("ID %0d burst %0d BRESP %0d, expected %0d", bid, burst.serial, bresp,
-                       expect_resp));
+        fail($sformatf(
+             "ID %0d burst %0d BRESP %0d, expected %0d", bid, burst.serial, bresp, expect_resp));
       end
       wr_out--;
       bursts_done++;
@@ -717,7 +733,7 @@ module nhn_io_port_tb;
       end
     end else if (rst_n) begin
       if (init_done && !init_seen) begin
-        init_seen = 1;
+        init_seen  = 1;
         init_cycle = cycle;
       end
       if (!init_seen || cycle == init_cycle) begin
@@ -805,8 +821,10 @@ module nhn_io_port_tb;
     while (!all_done()) begin
       @(negedge clk);
       if (cycle - last_progress > StallLimit) begin
-        $fatal(1, "TEST %s FAILED: no progress for %0d cycles (reads left %0d, writes left %0d, home %0d)",
-               test_name, StallLimit, rd_out, wr_out, home.size());
+        $fatal(
+            1,
+            "TEST %s FAILED: no progress for %0d cycles (reads left %0d, writes left %0d, home %0d)",
+            test_name, StallLimit, rd_out, wr_out, home.size());
       end
       if (cycle > CycleLimit) $fatal(1, "TEST %s FAILED: cycle limit", test_name);
     end
@@ -914,7 +932,7 @@ module nhn_io_port_tb;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "io_port/random";
-    cycle = 0;
+    cycle  = 0;
     errors = 0;
     serial = 0;
     set_knobs();
@@ -926,8 +944,12 @@ module nhn_io_port_tb;
       @(negedge clk);
       @(negedge clk);
       if (first_ar_cycle != init_cycle + 1 || first_aw_cycle != init_cycle + 1) begin
-        fail($sformatf("first AR at %0d and AW at %0d, walk ended at %0d", first_ar_cycle,
-                       first_aw_cycle, init_cycle));
+        fail($sformatf(
+             "first AR at %0d and AW at %0d, walk ended at %0d",
+             first_ar_cycle,
+             first_aw_cycle,
+             init_cycle
+             ));
       end
     end
 

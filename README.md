@@ -54,11 +54,16 @@ for the proofs only.
   atomic, flit without credit, response or data naming an idle tracker or an agent not
   snooped, unexpected CompAck, memory read and write errors). A bad request gets an
   error completion and changes no state; a bad response or data flit is dropped.
+- AXI4 I/O-coherent port (128-bit, 16 IDs, 16 read and 16 write bursts outstanding)
+  that splits INCR and WRAP bursts of any size up to 16 bytes into line operations,
+  holds their data in line slots with a reserve for each direction, keeps R and B in
+  per-ID order, and answers the bursts it does not serve with SLVERR.
 - AXI4 memory port with read-after-write and write-after-write ordering by line and a
   write-tracking table of 64 or 16 entries.
 
 Not built yet: far atomics (an atomic request invalidates the other copies but is not
-answered), the AXI4 I/O-coherent port (held idle: it accepts nothing), the APB registers
+answered), the home side of the I/O line operations (the I/O port accepts bursts and
+sends line operations to the ingress, but no tracker serves them yet), the APB registers
 with the error log, counters and interrupt (every APB access completes at once with
 PSLVERR and the interrupt stays low), and agent connect and disconnect (every agent is
 connected from reset).
@@ -123,9 +128,14 @@ Each line names what fails or is missing and why.
   frees in the cycle the successor chains) survives every test: only a chain behind an
   eviction tracker that frees in that cycle, followed by a victim choice in the same set
   within a few cycles, can tell it apart. A directed test for it is still to be written.
-- Far atomics, the I/O-coherent port, the register unit and agent connect and
-  disconnect are not built. Their rules are in doc/interface.rst and their review cases
-  (R3, R5 for atomics, R6 to R8, S2, S4, S5) have planned tests only.
+- Far atomics, the home side of the I/O line operations, the register unit and agent
+  connect and disconnect are not built. Their rules are in doc/interface.rst and their
+  review cases (R5 for atomics, R6 to R8, S4) have planned tests only. R3, S2 and S5
+  are tested at the I/O port by its unit testbench, not yet at the top level.
+- The I/O port's bandwidth against the 120-cycle memory is bounded by its line slots
+  (8 or 4, each held about 130 cycles by a read) to about 0.05 lines per cycle in the
+  large build, well under the 0.25 lines per cycle of its data bus. It is not measured
+  at the top level yet.
 - The error reports are checked white-box by the testbench, because the register unit
   that logs them is not built. Each unit reports at most one error per cycle, so
   simultaneous errors from several agents are not all reported.
