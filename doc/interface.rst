@@ -958,7 +958,7 @@ Errors
      - BRESP = SLVERR on the burst
 
 The home logs these errors with source ``NumAgents``. A burst's other lines are
-written or read normally.
+written or read normally. RDATA of an R beat with SLVERR is undefined.
 
 Reset
 ~~~~~

@@ -149,6 +149,8 @@ module nhn_io_port_tb;
   bit         directed_mode;
   bit         rate_mode;
   int         rate_len;
+  int         mem_latency;
+  int         data_lat_max;
 
   // master
   axi_burst   ar_plan         [         $];
@@ -424,7 +426,11 @@ module nhn_io_port_tb;
     foreach (home[index]) begin
       if (home[index].state == HomeBuffered && chance(pct_take)) begin
         home[index].state = HomeWaiting;
-        home[index].ready_at = cycle + longint'(range(lat_min, lat_max));
+        if (home[index].op.is_write) begin
+          home[index].ready_at = cycle + longint'(range(0, data_lat_max));
+        end else begin
+          home[index].ready_at = cycle + longint'(range(lat_min, lat_max));
+        end
         credits_owed++;
       end
     end
@@ -855,6 +861,8 @@ module nhn_io_port_tb;
     directed_mode = 0;
     rate_mode = 0;
     rate_len = 0;
+    mem_latency = 0;
+    data_lat_max = -1;
     case (test_name)
       "io_port/first": begin
         first_mode = 1;
@@ -915,13 +923,29 @@ module nhn_io_port_tb;
         reads_planned = 1000;
         writes_planned = 1000;
       end
+      "io_port/bw_read": begin
+        rate_mode = 1;
+        rate_len = 3;
+        mem_latency = 120;
+        reads_planned = 400;
+        writes_planned = 0;
+      end
+      "io_port/bw_write": begin
+        rate_mode = 1;
+        rate_len = 3;
+        mem_latency = 120;
+        reads_planned = 0;
+        writes_planned = 400;
+      end
       default: $fatal(1, "TEST %s FAILED: unknown test", test_name);
     endcase
+    if (data_lat_max < 0) data_lat_max = lat_max;
     if (rate_mode) begin
       pct_bad = 0;
       pct_err = 0;
-      lat_min = 0;
-      lat_max = 0;
+      lat_min = mem_latency;
+      lat_max = mem_latency;
+      data_lat_max = 1;
       pct_rready = 100;
       pct_bready = 100;
       pct_wvalid = 100;
