@@ -14,3 +14,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*err*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*_count*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*pipe_pass*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*snp_owed*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*ingress_*_busy*"
