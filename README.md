@@ -112,6 +112,20 @@ miss back-invalidates and every fill sends an Evict.
 | streaming ReadShared, SF full, rand c4 | 0.457 | 0.114 | 0.45 / 0.11 |
 | write-back streaming (no requirement) | 0.388, 64 writes in flight | 0.120, 16 in flight | |
 
+The I/O port is measured in its unit testbench against a home model, as line
+operations sent per cycle (`RESULT` lines of the `io_port/rate_*` and `io_port/bw_*`
+tests). The model returns read data and takes write data at one 256-bit beat per cycle,
+so 0.5 lines per cycle is its ceiling in each direction.
+
+| I/O port figure (no requirement) | large | small |
+|---|---|---|
+| single-beat reads, home answers at once | 0.501 | 0.403 |
+| single-beat writes, home answers at once | 0.476 | 0.454 |
+| single-beat reads and writes together | 0.737 | 0.565 |
+| full-line reads and writes (4 beats of 16 bytes) | 0.335 | 0.384 |
+| full-line reads, home answers after 120 cycles | 0.054 | 0.023 |
+| full-line writes, write done 120 cycles after the data | 0.055 | 0.023 |
+
 With the SF full the small build keeps 15.0 of its 16 trackers busy, 0.45 of them
 evicting, at 0.17 pipeline passes per cycle; the small build's SF-full figures have
 almost no margin. Of the 30 rows of dv/mutants.tsv, 27 are killed by their named tests and run in CI
