@@ -923,6 +923,14 @@ order in which a read and a write that are outstanding together are sent is
 free. A master that needs its write to be seen by a read waits for B. At most
 one line operation is sent per cycle.
 
+At the home a line operation is ordered with the agents' requests to its line
+like any other request. A write takes effect at that point, which can be long
+before the burst's B because B also waits for the burst's other lines and for
+older bursts of its ID. An agent request ordered after the line write sees its
+bytes, and a full-line write by an agent (a MakeUnique followed by a store)
+ordered after it replaces them. A read returns the line as it stands at its own
+point in that order.
+
 Order and outstanding bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
