@@ -268,9 +268,12 @@ offset, and a larger one by wrapping the low line-address bits.
 
 Slots are allocated from one pool of ``NumIoSlots``. A read takes the lowest
 free slot at issue and a write the highest free slot with its first W beat, so
-both can allocate in one cycle. Neither may take the last free slot while the
-other direction holds none. When both could take the single free slot, they
-alternate by cycle. The data store is 512 bits per slot held in flops (4,096
+both can allocate in one cycle. Each direction keeps free slots for the other:
+while the other has work, as many as it lacks of half the pool and at least
+one, and otherwise one while it holds none. A direction that holds no slot may
+take any free slot. Without the half share, reads waiting on a slow R channel
+would hold every slot but one and leave writes a single slot against the
+memory latency. The data store is 512 bits per slot held in flops (4,096
 bits in the large build, at the limit where a RAM macro would be needed), with
 64 byte enables per slot for writes. W beats and home read data never write the
 same slot, so the store has two independent write ports.

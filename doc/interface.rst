@@ -979,7 +979,8 @@ port. A read takes its slot when it is sent to the home and releases it when its
 last R beat is presented on R. A write takes its slot with its first W beat and releases it when
 the home has the line's memory B. A burst not served takes no slot. At least one
 slot is kept for reads and one for writes: a read is not given the last free
-slot while no write holds a slot, and the other way round. A write line operation
+slot while no write holds a slot, and the other way round. While both
+directions have bursts waiting, each is also kept up to half of the slots. A write line operation
 is sent to the home only once every W beat of that line is in its slot, and
 WREADY is low while the next beat needs a slot and none can be given.
 

@@ -65,6 +65,7 @@ module nhn_io_port
 
   // write lines
   logic                       wr_alloc;
+  logic                       wr_demand;
   io_wbeat_t                  wbeat;
   logic                       wline_valid;
   io_wline_t                  wline;
@@ -144,6 +145,7 @@ module nhn_io_port
       .s_axi_bready_i (s_axi_bready_i),
       .s_axi_bid_o    (s_axi_bid_o),
       .s_axi_bresp_o  (s_axi_bresp_o),
+      .slot_demand_o  (wr_demand),
       .alloc_ok_i     (wr_alloc_ok),
       .alloc_slot_i   (wr_slot),
       .alloc_o        (wr_alloc),
@@ -158,6 +160,8 @@ module nhn_io_port
   nhn_io_slots u_slots (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .rd_demand_i     (run_valid),
+      .wr_demand_i     (wr_demand),
       .rd_alloc_ok_o   (rd_alloc_ok),
       .rd_slot_o       (rd_slot),
       .wr_alloc_ok_o   (wr_alloc_ok),

@@ -8,6 +8,8 @@ module nhn_io_slots
     input  logic       clk_i,
     input  logic       rst_ni,
     // allocation
+    input  logic       rd_demand_i,
+    input  logic       wr_demand_i,
     output logic       rd_alloc_ok_o,
     output slot_t      rd_slot_o,
     output logic       wr_alloc_ok_o,
@@ -67,10 +69,8 @@ module nhn_io_slots
   slot_mask_t                    free_vec;
   slot_mask_t                    rd_first;
   slot_mask_t                    wr_last;
-  logic                          rd_base_ok;
-  logic                          wr_base_ok;
-  logic                          contested;
-  logic                          turn_q;
+  logic       [IoSlotCountW-1:0] read_reserve;
+  logic       [IoSlotCountW-1:0] write_reserve;
 
   // events
   slot_mask_t                    rd_alloc_vec;
@@ -84,7 +84,17 @@ module nhn_io_slots
   slot_mask_t                    rd_match;
   slot_mask_t                    wr_match;
 
-  // reservation: neither direction takes the last free slot while the other holds none
+  function automatic logic [IoSlotCountW-1:0] slot_reserve(logic demand,
+                                                           logic [IoSlotCountW-1:0] held);
+    if (!demand) begin
+      return (held == '0) ? IoSlotCountW'(1) : '0;
+    end
+    if (held + IoSlotCountW'(1) >= IoSlotCountW'(NumIoSlots / 2)) begin
+      return IoSlotCountW'(1);
+    end
+    return IoSlotCountW'(NumIoSlots / 2) - held;
+  endfunction
+
   always_comb begin
     free_count  = '0;
     read_count  = '0;
@@ -96,15 +106,13 @@ module nhn_io_slots
     end
   end
 
-  assign rd_base_ok = (free_count >= IoSlotCountW'(2))
-      || ((free_count == IoSlotCountW'(1)) && (write_count != '0));
-  assign wr_base_ok = (free_count >= IoSlotCountW'(2))
-      || ((free_count == IoSlotCountW'(1)) && (read_count != '0));
-
-  // both may want the single free slot: take turns by cycle
-  assign contested = (free_count == IoSlotCountW'(1)) && rd_base_ok && wr_base_ok;
-  assign rd_alloc_ok_o = rd_base_ok && !(contested && turn_q);
-  assign wr_alloc_ok_o = wr_base_ok && !(contested && !turn_q);
+  // Free slots kept for the other direction: up to half the slots while it has work,
+  // and always one while it holds none. A direction that holds no slot may take any free
+  // one, so neither can be shut out, and the two never take the last slot together.
+  assign read_reserve = slot_reserve(rd_demand_i, read_count);
+  assign write_reserve = slot_reserve(wr_demand_i, write_count);
+  assign rd_alloc_ok_o = (free_count != '0) && ((read_count == '0) || (free_count > write_reserve));
+  assign wr_alloc_ok_o = (free_count != '0) && ((write_count == '0) || (free_count > read_reserve));
 
   assign free_vec = ~busy_q;
   assign rd_first = free_vec & ~(free_vec - 1'b1);
@@ -157,12 +165,10 @@ module nhn_io_slots
       in_home_q <= '0;
       ready_q   <= '0;
       err_q     <= '0;
-      turn_q    <= 1'b0;
       for (int unsigned slot = 0; slot < NumIoSlots; slot++) begin
         older_q[slot] <= '0;
       end
     end else begin
-      turn_q <= !turn_q;
       busy_q <= (busy_q & ~r_free_vec & ~wdone_vec) | rd_alloc_vec | wr_alloc_vec;
       write_q <= (write_q & ~rd_alloc_vec) | wr_alloc_vec;
       in_home_q <= (in_home_q & ~rdata_last_vec & ~wdone_vec) | wr_issue_vec
@@ -258,6 +264,8 @@ module nhn_io_slots
 
   // allocation and reservation
   `NHN_ASSERT_NEVER(a_io_slot_rd_alloc_busy, rd_issue_i && !rd_alloc_ok_o)
+  `NHN_ASSERT_NEVER(a_io_slot_rd_alloc_demand, rd_issue_i && !rd_demand_i)
+  `NHN_ASSERT_NEVER(a_io_slot_wr_alloc_demand, wr_alloc_i && !wr_demand_i)
   `NHN_ASSERT_NEVER(a_io_slot_wr_alloc_busy, wr_alloc_i && !wr_alloc_ok_o)
   `NHN_ASSERT_NEVER(a_io_slot_double_alloc, (rd_alloc_vec & wr_alloc_vec) != '0)
   `NHN_ASSERT_NEVER(a_io_slot_all_reads, (read_count == IoSlotCountW'(NumIoSlots)))

@@ -26,6 +26,7 @@ module nhn_io_wr
     output logic      [IoIdW-1:0] s_axi_bid_o,
     output logic      [      1:0] s_axi_bresp_o,
     // slot taken by the first beat of a line
+    output logic                  slot_demand_o,
     input  logic                  alloc_ok_i,
     input  slot_t                 alloc_slot_i,
     output logic                  alloc_o,
@@ -144,6 +145,7 @@ module nhn_io_wr
   );
   assign load = !fifo_empty && (!cur_valid_q || (beat && burst_end));
   assign alloc_o = beat_store && !slot_valid_q;
+  assign slot_demand_o = cur_valid_q && !cur_q.burst.bad;
 
   assign wbeat_o.valid = beat_store;
   assign wbeat_o.slot = beat_slot;

@@ -930,6 +930,13 @@ module nhn_io_port_tb;
         reads_planned = 400;
         writes_planned = 0;
       end
+      "io_port/bw_mixed": begin
+        rate_mode = 1;
+        rate_len = 3;
+        mem_latency = 120;
+        reads_planned = 400;
+        writes_planned = 400;
+      end
       "io_port/bw_write": begin
         rate_mode = 1;
         rate_len = 3;
