@@ -121,11 +121,11 @@ so 0.5 lines per cycle is its ceiling in each direction.
 |---|---|---|
 | single-beat reads, home answers at once | 0.501 | 0.403 |
 | single-beat writes, home answers at once | 0.476 | 0.454 |
-| single-beat reads and writes together | 0.885 | 0.542 |
+| single-beat reads and writes together | 0.885 | 0.543 |
 | full-line reads and writes (4 beats of 16 bytes) | 0.500 | 0.357 |
 | full-line reads, home answers after 120 cycles | 0.054 | 0.023 |
 | full-line writes, write done 120 cycles after the data | 0.055 | 0.023 |
-| full-line reads and writes together, 120 cycles | 0.059 | 0.031 |
+| full-line reads and writes together, 120 cycles | 0.059 | 0.029 |
 
 With the SF full the small build keeps 15.0 of its 16 trackers busy, 0.45 of them
 evicting, at 0.17 pipeline passes per cycle; the small build's SF-full figures have
