@@ -831,26 +831,31 @@ The bound is stated in terms of these quantities.
      - The longest time in the run from a CreditGrant to the resent request
        that uses it
 
-These rules hold while every agent sinks its RSP_OUT and DAT_OUT traffic and
-resends within S.
+Grants of one class to one agent are matched to that agent's RetryAcks of that
+class in order, so the wait that is bounded is that of the agent's oldest owed
+grant. It is measured from the later of its RetryAck and the agent's previous
+CreditGrant of that class, so the bound does not grow with the number of
+requests an agent has retried. These rules hold while every agent sinks its
+RSP_OUT and DAT_OUT traffic and resends within S.
 
-* An agent owed grants of class c receives its next grant of class c after at
-  most N - 1 grants of class c to other agents.
-* A class that owes a grant receives one within T\ :sub:`c` + 2 (H + S)
-  cycles. It is promoted after T\ :sub:`c` cycles, and every tracker held at that
-  moment frees within H + S cycles.
+* A class that owes a grant receives one within G\ :sub:`c` = T\ :sub:`c` +
+  2 (H + S) cycles of the later of the RetryAck that made it owe one and its
+  previous grant. It is promoted once it has owed a grant for T\ :sub:`c`
+  cycles without receiving one, and then takes the next grant the admission
+  rule allows it, after at most K - 1 grants to other promoted classes. Every
+  tracker held at that moment frees within H + S cycles.
 * A class with R\ :sub:`c` of at least 1 receives at least R\ :sub:`c` grants in
   every 2 (H + S) cycles in which it owes grants, whatever the load of the other
   classes and whatever T\ :sub:`c`.
-* A retried request of class c therefore receives its CreditGrant within
-  B\ :sub:`c` cycles of its RetryAck, where B\ :sub:`c` = N (T\ :sub:`c` + 2 (H + S)).
-  When R\ :sub:`c` is at least 1, B\ :sub:`c` is also at most
+* Inside a class the agents owed a grant are served round robin, so an agent's
+  oldest owed grant of class c follows at most N - 1 grants of class c to other
+  agents. It is therefore issued within B\ :sub:`c` = N G\ :sub:`c` cycles. When
+  R\ :sub:`c` is at least 1, B\ :sub:`c` is also at most
   2 ceil(N / R\ :sub:`c`) (H + S), and the smaller value applies.
-* The granted request completes within B\ :sub:`c` + S + H cycles of its
-  RetryAck.
+* A granted request completes within S + H cycles of its CreditGrant.
 
-No class starves while a higher class is busy, because each of the bounds
-above is independent of the load of the other classes.
+No class starves while a higher class is busy, because each of these bounds is
+independent of the load of the other classes.
 
 Memory port
 -----------
