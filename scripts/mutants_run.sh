@@ -6,9 +6,16 @@ TABLE=dv/mutants.tsv
 JOBS=${JOBS:-2}
 MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-300}
 VERILATOR=${VERILATOR:-verilator}
+# Every mutant is compiled from its own tree with the flags of the baseline build, and
+# the C++ is kept in separate files so that ccache serves every file the fault does not touch.
 SIM_FLAGS="--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 1 \
---x-assign unique --x-initial unique \
+--output-groups 0 --output-split 5000 --x-assign unique --x-initial unique \
 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0"
+if command -v ccache >/dev/null; then
+  SIM_FLAGS="$SIM_FLAGS -MAKEFLAGS OBJCACHE=ccache"
+else
+  echo "note: ccache is not installed, so every mutant compiles its whole bench"
+fi
 ci_only=0
 ids=()
 for arg in "$@"; do
@@ -29,6 +36,8 @@ case $BUILD_DIR in
 esac
 rm -rf "$work/baseline"
 mkdir -p "$work"
+export CCACHE_DIR=${CCACHE_DIR:-$work/ccache}
+export CCACHE_BASEDIR=$work
 
 # rows to run
 awk -F '\t' -v ci="$ci_only" 'NR > 1 && (ci == 0 || $6 == "yes")' "$TABLE" >"$work/rows.tsv"
@@ -42,7 +51,10 @@ if [[ ! -s $work/rows.tsv ]]; then
   exit 1
 fi
 
-# build and run one test of one tree; prints pass, fail, timeout or nobuild
+# build and run one test of one tree; prints pass, fail, timeout, crash or nobuild.
+# fail means the simulation reported the fault (the bench's FAILED line, an assertion, the
+# cycle watchdog or a settle loop that does not converge); a wall-clock time-out or a
+# crash without such a report is no kill.
 run_test() {
   local tree=$1 build=$2 name=$3 seed=$4 out=$5 obj=${6:-$5/obj} bench top flist
   bench=${name%%/*}
@@ -68,8 +80,10 @@ run_test() {
     echo timeout
   elif [[ $rc -eq 0 ]] && grep -q "^TEST $name PASSED" "$out/run.log"; then
     echo pass
-  else
+  elif grep -qE "^TEST $name FAILED|%(Error|Fatal)" "$out/run.log"; then
     echo fail
+  else
+    echo crash
   fi
 }
 
@@ -107,6 +121,7 @@ export -f run_test copy_tree mutate_one
 export work root VERILATOR SIM_FLAGS MUTANT_TIMEOUT
 
 # every named test must pass on the unmutated tree first
+start=$SECONDS
 cut -f 9 "$work/rows.tsv" | sort -u >"$work/tests.txt"
 baseline_ok=1
 while read -r build name seed; do
@@ -127,10 +142,14 @@ if [[ $baseline_ok -ne 1 ]]; then
   exit 1
 fi
 
+echo "baselines built and run in $((SECONDS - start)) s"
+start=$SECONDS
 cut -f 1,2,3,7,8,9 "$work/rows.tsv" |
   while IFS=$'\t' read -r id file line old new test; do
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   done | xargs -0 -n 6 -P "$JOBS" bash -c 'mutate_one "$@"' _ >"$work/results.txt"
+
+echo "mutants built and run in $((SECONDS - start)) s"
 
 killed=0
 survived=0
