@@ -32,7 +32,9 @@ Results
      - 35 MB
      - no error, liveness proved
 
-The times were measured on a shared machine and are an upper bound.
+The times were measured on a shared machine and are an upper bound. The message
+model was run again after its size constants were added, with the same state and
+rule counts, in 720 s on a machine loaded with about 20 jobs on 8 cores.
 
 Message model
 -------------
@@ -63,10 +65,12 @@ Checked properties:
 
 What the cut-down model leaves out:
 
-* At most two requests are outstanding at once, over all agents.
+* At most two requests are outstanding at once, over all agents, so no
+  three-party race is checked.
 * The second address carries no requests. Its misses are modelled by a rule that
   evicts the first line's entry whenever that line has no live tracker and no
-  waiting request. The SF holds one entry.
+  waiting request. The SF holds one entry. No request on one line therefore meets
+  an eviction or a request on the other.
 * Agents in S or E send no CleanShared and agents in S or O no MakeUnique. The
   I/O agent sends reads and partial writes but no full-line writes.
 * A pair vector lists every agent. Because three agents cannot reach a third
@@ -76,6 +80,57 @@ What the cut-down model leaves out:
   memory port are not modelled. A memory write takes effect when the home
   decides it. A snoop response and its data travel as one message.
 * Freedom from deadlock is checked per state. Livelock is not checked.
+
+Larger configurations are selected by the constants at the top of the model:
+``BothLines`` lets both lines carry requests (the runs below also made the line
+index a scalarset, so that symmetry reduction covers it), ``MaxOutstanding`` sets the
+number of requests in flight and ``AllOps`` = false keeps only ReadShared,
+ReadUnique, CleanUnique, WriteBackFull and Evict at the caching agents. None of
+the configurations below finished within five minutes, so the model is run in
+the one above. They were run with Rumur's default heuristic symmetry reduction
+on a shared machine under heavy load, and the counts are the states explored
+when the run was stopped, with a queue of unexplored states still growing. No
+property failed in the states they explored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lines with requests
+     - Outstanding
+     - Request types
+     - Threads
+     - Stopped after
+     - States explored
+   * - 2
+     - 3
+     - all
+     - 2
+     - 300 s
+     - over 410,000
+   * - 2
+     - 3
+     - five above
+     - 2
+     - 300 s
+     - 1,220,000
+   * - 2
+     - 3
+     - five above, exhaustive symmetry
+     - 2
+     - 300 s
+     - over 410,000
+   * - 2
+     - 2
+     - all
+     - 2
+     - 300 s
+     - 1,620,000
+   * - 2
+     - 2
+     - five above
+     - 4
+     - 600 s
+     - 3,200,000
 
 With the exact-listing rule for CleanUnique removed on purpose, the model
 finds the first design review finding (Comp without data reaches an agent that

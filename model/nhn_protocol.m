@@ -3,11 +3,15 @@ const
   NumLines: 2;
   SfCapacity: 1;
   QueueDepth: 4;
-  -- line 1 carries no requests: a miss on it is modelled by the eviction rule below
+  -- with BothLines false, line 1 carries no requests and a miss on it is modelled by the
+  -- eviction rule below. Both lines with three outstanding does not finish in five minutes.
+  BothLines: false;
   PressureLine: 1;
   -- requests outstanding at once, over every agent and line
   MaxOutstanding: 2;
   PairVector: true;
+  -- false limits the caching agents to ReadShared, ReadUnique, CleanUnique, WriteBackFull and Evict
+  AllOps: true;
 
 type
   Agent: scalarset(NumAgents);
@@ -719,7 +723,9 @@ ruleset a: Agent; l: Line do
   ruleset op: ReqOp do
     rule "agent sends a request"
       Outstanding() < MaxOutstanding & (forall m: Line do cache[a][m].pending = R_NONE endforall) &
-      l != PressureLine &
+      (BothLines | l != PressureLine) &
+      (AllOps | op = R_READ_SHARED | op = R_READ_UNIQUE | op = R_CLEAN_UNIQUE | op = R_WRITE_BACK
+       | op = R_EVICT) &
       ((c.state = C_I & (op = R_READ_SHARED | op = R_READ_UNIQUE | op = R_MAKE_UNIQUE | op = R_CLEAN_SHARED
                          | op = R_CLEAN_INVALID | op = R_MAKE_INVALID | op = R_ATOMIC)) |
        (c.state = C_S & (op = R_CLEAN_UNIQUE | op = R_EVICT)) |
@@ -735,7 +741,7 @@ ruleset a: Agent; l: Line do
   endruleset;
 
   rule "agent stores"
-    l != PressureLine & c.pending = R_NONE & (c.state = C_E | c.state = C_M)
+    (BothLines | l != PressureLine) & c.pending = R_NONE & (c.state = C_E | c.state = C_M)
   ==>
   begin
     c.state := C_M;
@@ -744,7 +750,7 @@ ruleset a: Agent; l: Line do
   end;
 
   rule "agent drops a clean line silently"
-    l != PressureLine & c.pending = R_NONE & (c.state = C_E | c.state = C_S)
+    (BothLines | l != PressureLine) & c.pending = R_NONE & (c.state = C_E | c.state = C_S)
   ==>
   begin
     SetState(a, l, C_I);
@@ -973,7 +979,7 @@ endruleset;
 
 ruleset l: Line; op: ReqOp do
   rule "I/O agent sends a line operation"
-    l != PressureLine & Outstanding() < MaxOutstanding & (forall m: Line do io_pending[m] = R_NONE endforall) & (op = R_IO_READ | op = R_IO_WRITE_PARTIAL)
+    (BothLines | l != PressureLine) & Outstanding() < MaxOutstanding & (forall m: Line do io_pending[m] = R_NONE endforall) & (op = R_IO_READ | op = R_IO_WRITE_PARTIAL)
   ==>
   begin
     io_pending[l] := op;
@@ -1005,7 +1011,7 @@ ruleset l: Line do
   end;
 
   rule "a miss on the other line takes this entry"
-    l != PressureLine & sf[l].state != SF_I & !TrkBusy(l) & queue_count[l] = 0
+    !BothLines & l != PressureLine & sf[l].state != SF_I & !TrkBusy(l) & queue_count[l] = 0
   ==>
   begin
     StartEviction(l);

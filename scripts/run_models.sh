@@ -14,7 +14,7 @@ failed=0
 for model in "${models[@]}"; do
   name=$(basename "$model" .m)
   start=$SECONDS
-  if ! rumur --output "$out/$name.c" "$model" >"$out/$name.rumur.log" 2>&1; then
+  if ! rumur --threads "${MODEL_THREADS:-2}" --output "$out/$name.c" "$model" >"$out/$name.rumur.log" 2>&1; then
     echo "FAIL $name: rumur could not translate it (see $out/$name.rumur.log)"
     failed=1
     continue
