@@ -79,12 +79,12 @@ connected from reset).
 | `make lint` | Verilator -Wall and slang on the large, small and formal builds |
 | `make test` | unit and top-level tests of both builds, prints the measured targets |
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net |
-| `make mutants` | the mutation table in dv/mutants.tsv |
+| `make mutants` | the mutation table in dv/mutants.tsv; each mutant is built in its test's build only, under ccache when it is installed |
 | `make model` | the rumur protocol and pipeline models (not part of CI) |
 | `make synth` | OpenROAD flow synthesis of the large build (`SYNTH_BUILD=small` for the other) on ASAP7, with the SF storage counted from the netlist's macros (not part of CI) |
 
 The test command is `make test`; `.ci/run` runs lint, elab, the CI mutants and test.
-Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, rumur 2025.02 (`make model` only, `apt-get install rumur`), and the OpenROAD flow scripts for `make synth`.
+Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, ccache (`.ci/run` installs it), rumur 2025.02 (`make model` only, `apt-get install rumur`), and the OpenROAD flow scripts for `make synth`.
 
 ## Measured results
 
@@ -109,8 +109,8 @@ miss back-invalidates and every fill sends an Evict.
 
 With the SF full the small build keeps 15.0 of its 16 trackers busy, 0.45 of them
 evicting, at 0.17 pipeline passes per cycle; the small build's SF-full figures have
-almost no margin. Of the 30 rows of dv/mutants.tsv, 27 are killed by their named tests and run in CI
-(`make mutants MUTANTS_ARGS=--ci`), 2 are waived as equivalent with the reason in the
+almost no margin. Of the 30 rows of dv/mutants.tsv, 27 are killed by their named tests,
+each in the small build, and run in CI (`make mutants MUTANTS_ARGS=--ci`), 2 are waived as equivalent with the reason in the
 table, and 1 (M14) survived every large-build top-level test it was run against. `make model` passes both
 models (results in doc/models.rst). `make lint` and `make elab` pass on the large, small
 and formal builds and the two shipped builds respectively.
@@ -135,8 +135,13 @@ Each line names what fails or is missing and why.
   ingress) are unverified.
 - The SymbiYosys proofs, coverage collection and the gate-level check are not written
   yet; CI runs lint, test, elab and the mutants.
-- `.ci/run` took 18 minutes on an 8-core machine (four jobs), 16 of them building and
-  running the 27 CI mutants one Verilator build each, against an aim of ten minutes.
-  On a 2-core machine it will take longer.
-- The protocol model is cut down to finish within five minutes (doc/models.rst lists
-  what it leaves out).
+- `.ci/run` has not been timed on an idle four-core machine. With four jobs on an 8-core
+  machine that carried a load of about 20 it took 30.4 minutes: lint 95 s, elab 53 s,
+  mutants 1103 s (280 s for the two baseline benches, 822 s for the 27 mutants) and test
+  573 s, of which the large build's bench took 534 s to compile. Most mutants recompile
+  in under a minute there, but a fault that changes constant propagation (M05, for
+  example) still recompiles most of the bench. The aim is ten minutes.
+- The protocol model is cut down to finish within five minutes. Requests on both
+  lines, and three requests outstanding, did not finish in that time, so no request
+  on one line meets an eviction or a request on the other and no three-party race is
+  checked (doc/models.rst lists the runs and what the model leaves out).
