@@ -43,15 +43,27 @@ Units
    * - ``nhn_mem_port``
      - AR and AW issue, write-tracking table, read-after-write and
        write-after-write holds, B handling
-   * - I/O port, atomic unit, register unit
+   * - ``nhn_ctrl``
+     - APB registers (``nhn_regs``), error log and interrupt (``nhn_err_log``),
+       connect and disconnect with the SF sweep (``nhn_connect``)
+   * - ``nhn_io_port``
+     - I/O-coherent port: AR and AW checks, splitting into line operations,
+       line slots, same-line hold, credits toward the ingress, R and B order
+   * - Atomic unit
      - Later landings
 
 Request pipeline
 ----------------
 
-One pass enters per cycle. P0 picks, in priority order, an SF walk operation, a
-tracker re-entry (woken successor or replay) and a new request from the
-ingress. A new request that needs a tracker takes the lowest free index at P0.
+One pass enters per cycle. P0 picks, in priority order, a tracker re-entry (woken
+successor or replay) and a new request from the ingress. A new request that needs a
+tracker takes the lowest free index at P0. A disconnect sweep pass takes P0 when
+neither asks for it, or first once it has waited three cycles, so a sweep of 8192
+sets ends within about 33,000 cycles under full traffic and takes at most a quarter
+of the passes meanwhile. A sweep pass obeys the same-set interlock, reads its set at
+P0 like any pass, and at P3 ``nhn_sf_sweep`` removes the disconnecting agents from
+every way, so it is written at P4 with the tree bits unchanged. It takes no tracker
+and acts on nothing else.
 
 .. list-table::
    :header-rows: 1
@@ -227,6 +239,119 @@ ways, 7 for 8), so every SF change is a read-modify-write of the whole set.
 Both builds stay below the limit of 40 bits per line. The cached capacity they
 track is 16 x 512 KiB = 8 MiB and 4 x 256 KiB = 1 MiB, exactly one entry per
 cached line.
+
+Control unit
+------------
+
+``nhn_regs`` decodes an APB transfer in its setup cycle and answers from registers
+in the access cycle, so PREADY, PRDATA and PSLVERR leave the block from flops. Every
+unit that checks flits reports its first error of a cycle with ``err_valid_o`` and
+``err_o`` and the number it found with ``err_num_o``. ``nhn_err_log`` registers the
+first report by unit order and the sum, and updates the log, the saturating count
+and the pending interrupt in the next cycle, which keeps the six-input sum and the
+16-bit count in separate cycles.
+
+``nhn_connect`` keeps one link state per agent and one set counter for the sweep
+passes. A link leaves ``UP`` when its ``CONNECT_CTRL`` bit clears, which closes the
+agent's requests without a grant in the ingress. It waits in ``REFUSE`` until the
+registered activity of the agent is clear (no tracker whose source is the agent, no REQ
+slot or grant in the ingress, no snoop response owed, no RSP_OUT message queued). It
+then joins the sweep in ``SWEEP``, noting the set before the counter's next one as its
+last, and is removed by every pass from then on. Passes run while any agent sweeps,
+so an agent that joins late shares them and leaves after one full turn of the counter.
+After its last pass the agent leaves the snoop target mask (``MASK``), and in the next
+cycle (``SNAP``) the trackers live then are added to a shared copy. In ``DRAIN`` it
+waits until that copy has freed, it owes no snoop response and no RSP_OUT message is
+queued for it. The copy covers data that an agent sends after its snoop response, and
+the queue check an error completion for a request sent during the sweep. Its ports
+then close (``DOWN``), which clears every credit counter for it. An agent stays in the
+removal mask until then, because its last pass reads the mask at P3, three cycles after
+it left P0. The pair-vector rule uses the agents being removed and those already
+disconnected, both read live, so an agent that connects during a sweep keeps its pair
+bits from then on.
+
+I/O port
+--------
+
+The I/O port turns AXI bursts into line operations and keeps the data of each
+line in a line slot on the port side, so nothing in the home waits for the DMA
+master. It has four parts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Function
+   * - ``nhn_io_rd``
+     - AR checks, a 16-entry burst queue and the read splitter, which offers one
+       line run per cycle
+   * - ``nhn_io_wr``
+     - AW checks, 16 write tags with their per-ID age masks, W intake into write
+       slots, the queue of complete write lines and B selection
+   * - ``nhn_io_slots``
+     - Slot state, line storage with byte enables, slot reservation, the
+       same-line compare and the registered write-data port toward the home
+   * - ``nhn_io_r``
+     - R selection by per-ID age mask and beat generation for narrow, unaligned
+       and wrapping bursts
+
+A burst is checked when its address is accepted. A burst that is not served
+keeps only its beat count and travels through the same queues, so its SLVERR
+answer takes its place in the order of its ID without a separate path. The
+splitter works from the burst's current line offset, its size and the
+remaining beat count. The beats left in the line are the line size less the
+size-aligned offset, shifted right by the size, so no divide is needed. A wrap
+container of at most one line is handled inside the line by masking the
+offset, and a larger one by wrapping the low line-address bits.
+
+Slots are allocated from one pool of ``NumIoSlots``. A read takes the lowest
+free slot at issue and a write the highest free slot with its first W beat, so
+both can allocate in one cycle. Each direction keeps free slots for the other:
+while the other has work, as many as it lacks of half the pool and at least
+one, and otherwise one while it holds none. A direction that holds no slot may
+take any free slot. Without the half share, reads waiting on a slow R channel
+would hold every slot but one and leave writes a single slot against the
+memory latency. The data store is 512 bits per slot held in flops (4,096
+bits in the large build, at the limit where a RAM macro would be needed), with
+64 byte enables per slot for writes. W beats and home read data never write the
+same slot, so the store has two independent write ports.
+
+Order uses age masks rather than queues. A read line records, when it takes its
+slot, the other read slots of its ID. It may start on R once all of them have
+left. A write tag records the older write tags of its ID at AW, and its B is
+chosen once its W beats are in, every line has its write-done, and no older tag
+of the ID is waiting. Both masks are cleared column-wise as entries leave, and
+the oldest eligible entry of every ID is always free to go, so neither
+direction can block the other.
+
+Line operations are issued at most one per cycle, alternating between reads and
+writes when both are ready. The issue checks a credit, and compares the line
+with the line of every slot whose operation is still at the home. A held
+operation stalls its own direction only. The request is registered toward the
+ingress, and the slot index is its ``txn_id``.
+
+.. list-table:: I/O port rates
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Figure
+     - Arithmetic
+     - Result
+   * - AXI data
+     - 16 bytes per beat, one beat per cycle on R and on W
+     - 0.25 lines per cycle each way
+   * - Home read data
+     - 2 beats of ``io_rdata`` per line
+     - 0.5 lines per cycle
+   * - Read slots, 120-cycle memory
+     - a read slot is held for about 130 cycles from issue to its last R beat,
+       with at most ``NumIoSlots`` - 1 slots in use by reads
+     - 0.054 (large), 0.023 (small) lines per cycle
+
+The slot count, not the port logic, bounds the bandwidth against the 120-cycle
+memory. The unit testbench measures the issue rate with a home model that
+answers without delay.
 
 Budgets
 -------

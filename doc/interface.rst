@@ -884,48 +884,184 @@ message. Beats of different IDs may interleave at R.
 I/O-coherent port
 -----------------
 
-The I/O port is specified here and is built in a later landing. Until then
-every ready is held low and nothing is returned.
+The I/O port is an AXI4 subordinate (``s_axi_*``) with 128-bit data, 4-bit IDs and
+44-bit addresses. Every address is coherent memory, so DECERR is never returned.
+The port splits each burst into line operations, which enter the home as
+requests from source ``NumAgents`` and are ordered there like the agents'
+requests.
 
-The port splits each burst (INCR or WRAP, sizes up to 16 bytes) into line
-operations. A FIXED burst, or an INCR burst that crosses a 4 KiB boundary, is not
-split and is answered with SLVERR (R beats with SLVERR, or one B with SLVERR).
-A line operation takes one of the port's line slots before it enters the home.
-At least one slot is kept for reads and one for writes. A write line operation
-enters only once all its data beats are in its slot. A line operation waits
-until every older I/O operation to the same line has completed.
-
-.. list-table::
+.. list-table:: Line operations
    :header-rows: 1
 
    * - Operation
      - Home action
      - SF after
-   * - Read
+   * - IoRead
      - SnpOnce to the owner (to every holder if unknown) when the SF is U or O,
        returned data if any, else memory read. Dirty data returned by SnpOnce is
        not written to memory
      - unchanged
-   * - Full-line write
+   * - IoWriteFull
      - SnpMakeInvalid to every holder, memory write without a read
      - I
-   * - Partial write
+   * - IoWritePartial
      - SnpUnique to every holder, merge into returned dirty data or a memory
        read, full-line write
      - I
 
-R data and B responses are returned in AXI order per ID. B is sent once every
-line of the burst holds its memory B. A memory read error in a partial write
-suppresses that line's write and the burst ends with SLVERR. Up to 32 bursts may
-be outstanding.
+Bursts served
+~~~~~~~~~~~~~
+
+A burst is served when every check below passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Served
+   * - AxBURST
+     - INCR (1) or WRAP (2)
+   * - AxSIZE
+     - 0 to 4 (1 to 16 bytes)
+   * - AxLEN
+     - 0 to 255 for INCR, and 1, 3, 7 or 15 for WRAP
+   * - AxADDR
+     - any byte address for INCR, aligned to the size for WRAP
+   * - 4 KiB
+     - the last byte of an INCR burst lies in the 4 KiB page of its first byte
+
+Beat addresses follow the AXI4 rules. The first beat of an unaligned INCR burst
+carries the bytes from its address to the end of its size-aligned container, and
+every later beat is aligned to the size. A beat carries its bytes on the lanes
+of their addresses modulo 16. In R the other lanes are driven with the bytes of
+the same line at those lane positions and must be ignored. In W only the bytes
+whose lanes belong to the beat and whose WSTRB bit is set are written, and every
+other strobe bit is ignored. Bytes of a line that no beat enables keep their
+value.
+
+Bursts not served
+~~~~~~~~~~~~~~~~~
+
+A burst that fails any check (a FIXED burst or AxBURST = 3, AxSIZE above 4, an
+INCR burst that crosses 4 KiB, a WRAP burst whose length is not 2, 4, 8 or 16
+beats or whose address is not aligned to the size) is answered with SLVERR and
+sends nothing to the home. No line, SF entry or register changes and no error is
+logged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Burst
+     - Response
+   * - Read
+     - AxLEN + 1 R beats, each with RRESP = SLVERR, RLAST on the last one and
+       RDATA undefined
+   * - Write
+     - AxLEN + 1 W beats accepted and discarded, then one B with BRESP = SLVERR
+
+An answer to a burst not served keeps its place in the order of its ID like any
+other burst.
+
+Line operations
+~~~~~~~~~~~~~~~
+
+A served burst is split into one line operation for each run of consecutive beats
+that fall in one 64-byte line. An INCR burst of AxLEN + 1 beats of size 2^s
+starting at address A makes as many operations as lines it touches. A WRAP burst
+whose container (beats times size) is 64 bytes or less makes one operation. A
+WRAP burst with a 128 or 256-byte container makes one operation per line in
+beat order, and when its start is not line aligned the last run returns to the
+start line, which then gets a second operation.
+
+A write line operation is IoWriteFull when the burst's enabled bytes in that line
+cover all 64 bytes, and IoWritePartial otherwise (also when no byte is enabled).
+Each line operation carries request class AxQOS[3:2], so QoS 12 to 15 is class 3,
+the highest.
+
+A line operation takes one of the port's line slots (``NumIoSlots``: 8 in the large
+build, 4 in the small, 2 in the formal) and keeps it until its data has left the
+port. A read takes its slot when it is sent to the home and releases it when its
+last R beat is presented on R. A write takes its slot with its first W beat and releases it when
+the home has the line's memory B. A burst not served takes no slot. At least one
+slot is kept for reads and one for writes: a read is not given the last free
+slot while no write holds a slot, and the other way round. While both
+directions have bursts waiting, each is also kept up to half of the slots. A write line operation
+is sent to the home only once every W beat of that line is in its slot, and
+WREADY is low while the next beat needs a slot and none can be given.
+
+A line operation is sent to the home only when every line operation sent before
+it to the same line has completed. A read is complete when the home has returned
+its data, and a write when the home has its memory B (or has suppressed its
+write). Reads and writes are sent in the order of their own channel, but the
+order in which a read and a write that are outstanding together are sent is
+free. A master that needs its write to be seen by a read waits for B. At most
+one line operation is sent per cycle.
+
+At the home a line operation is ordered with the agents' requests to its line
+like any other request. A write takes effect at that point, which can be long
+before the burst's B because B also waits for the burst's other lines and for
+older bursts of its ID. An agent request ordered after the line write sees its
+bytes, and a full-line write by an agent (a MakeUnique followed by a store)
+ordered after it replaces them. A read returns the line as it stands at its own
+point in that order.
+
+Order and outstanding bursts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Up to 16 read and 16 write bursts, 32 in all, may be outstanding. A read is
+outstanding from its AR handshake to its last R beat, and a write from its AW
+handshake to its B. ARREADY is low while 16 reads are outstanding, and AWREADY
+while 16 writes are.
+
+R beats and B responses of one ID are returned in the order of the AR or AW
+handshakes of that ID. Bursts of different IDs complete in any order, and R
+beats of different IDs may interleave. W beats are taken in AW order, and WREADY
+stays low until the AW of the beat's burst has been accepted. WLAST is not used:
+the port counts AxLEN + 1 beats.
+
+B is sent once every line of the burst holds its memory B (or its write was
+suppressed). R backpressure never stops writes and B backpressure never stops
+reads, because the two directions have their own outstanding limits and their
+own reserved slots.
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Response
+   * - Memory read error on an IoRead
+     - RRESP = SLVERR on every R beat of that line, OKAY on the other lines
+   * - Memory read error in an IoWritePartial merge
+     - that line is not written, BRESP = SLVERR on the burst
+   * - Memory write error (B not OKAY)
+     - BRESP = SLVERR on the burst
+
+The home logs these errors with source ``NumAgents``. A burst's other lines are
+written or read normally. RDATA of an R beat with SLVERR is undefined.
+
+Reset
+~~~~~
+
+While ``rst_ni`` is low every port ready and valid is low, and everything the port
+held is lost. After reset ARREADY, AWREADY and WREADY stay low until the SF walk
+has ended. They are first asserted in the cycle after the walk ends, which is the
+cycle of the agents' first credit pulse, and an AR or AW presented in that cycle
+is accepted.
 
 Registers
 ---------
 
-The register unit is built in a later landing. Until then every APB access
-completes at once with PSLVERR set and ``irq_o`` is low. Registers are 32 bits,
-word aligned. Unused bits read as zero and ignore writes. An access to an offset
-not listed completes with PSLVERR.
+The registers sit on the APB port in the ``clk_i`` domain. Every transfer takes its
+setup cycle and one access cycle, in which ``pready`` is high, so no wait state is
+inserted. A write takes effect at the end of its setup cycle, ``pstrb`` selects the
+bytes written, and read data is sampled in the setup cycle. The first transfer may
+start in the first cycle after reset. Registers are 32 bits and word aligned. Unused
+bits read as zero and ignore writes. An access to an offset not listed, including one
+that is not word aligned, completes with PSLVERR and changes nothing. A write to a
+read-only register is ignored and completes without PSLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -946,6 +1082,11 @@ not listed completes with PSLVERR.
      - RO
      - build constant
      - [15:0] sets, [23:16] ways, [24] pair vector
+   * - 0x008
+     - ``HOME_STATUS``
+     - RO
+     - 0
+     - [0] the SF initialization walk has ended, [1] a disconnect sweep, or the drain after it, is in progress
    * - 0x010
      - ``CONNECT_CTRL``
      - RW
@@ -975,7 +1116,7 @@ not listed completes with PSLVERR.
      - ``ERR_STATUS``
      - RW1C
      - 0
-     - [0] valid, [7:4] kind (``err_kind_e``), [12:8] source (agent, or ``NumAgents`` for the I/O port)
+     - [0] valid, [1] multiple, [7:4] kind (``err_kind_e``), [12:8] source (agent, or ``NumAgents`` for the I/O port)
    * - 0x034
      - ``ERR_ADDR_LO``
      - RO
@@ -1003,10 +1144,18 @@ not listed completes with PSLVERR.
      - [0] error interrupt pending
 
 A write to ``CLASS_RESERVE`` whose four fields plus the eviction reserve are not
-below the tracker count completes with PSLVERR and leaves the register
-unchanged. ``ERR_STATUS`` logs the first error while ``valid`` is clear. Writing
-1 to bit 0 clears it and arms the log again. ``irq_o`` is high while
-``IRQ_STATUS[0]`` and ``IRQ_ENABLE[0]`` are both set.
+below the tracker count completes with PSLVERR and leaves the register unchanged. The
+check applies to the value after the byte strobes are merged. ``CLASS_RESERVE`` and
+``AGING_THRESHOLD`` take effect in the ingress in the cycle after the write.
+
+``ERR_STATUS`` logs the first error while ``valid`` is clear. ``multiple`` is set
+once a second error has been counted since the log was last armed, including two
+counted in one cycle. Writing 1 to bit 0 clears the whole log, including
+``ERR_ADDR_LO`` and ``ERR_ADDR_HI``, and arms it again. A write to ``ERR_COUNT`` with any byte strobe set clears it. Writing 1
+to ``IRQ_STATUS[0]`` clears it. An error counted in the cycle of any of these writes
+is kept: it is logged, counted from zero, or sets ``IRQ_STATUS[0]`` again.
+``irq_o`` is high while ``IRQ_STATUS[0]`` and ``IRQ_ENABLE[0]`` are both set, with
+no further delay.
 
 Errors
 ------
@@ -1039,8 +1188,8 @@ Errors
      - CompAck that no transaction expects
      - flit dropped
    * - 8 ``ERR_DISCONNECTED``
-     - request without a grant from a disconnected or disconnecting agent
-     - error completion, no state change
+     - request without a grant from a disconnecting agent, or any flit from a disconnected agent
+     - error completion for the request, no state change, and a flit from a disconnected agent is dropped
    * - 9 ``ERR_MEM_WRITE``
      - B response not OKAY
      - logged only
@@ -1048,30 +1197,69 @@ Errors
      - R response not OKAY
      - error returned to the requester in CompData, and in an atomic or merge the write is suppressed
 
-Every error increments ``ERR_COUNT``, is logged if the log is free, and sets
-``IRQ_STATUS[0]``.
+Every error increments ``ERR_COUNT``, sets ``IRQ_STATUS[0]``, and is logged if the
+log is armed. Each unit that checks flits counts every error it finds in a cycle,
+so errors of several agents in one cycle are all counted. An error reaches
+``ERR_COUNT`` and ``IRQ_STATUS`` 3 cycles after the cycle in which it is found.
+Errors that depend on a transaction (``ERR_IDLE_TRK``, ``ERR_NOT_SNOOPED``,
+``ERR_BAD_ACK``) are found when the flit leaves its input buffer, and the others
+when the flit is at the port or the AXI response is taken.
+
+The logged source is the agent that sent the flit, the requester for
+``ERR_MEM_READ`` (``NumAgents`` for the I/O port), and 0 for ``ERR_MEM_WRITE``. The
+logged address is the request's address for an error on REQ, the line of the named
+tracker for ``ERR_NOT_SNOOPED``, for ``ERR_BAD_ACK`` (the line it held last, if it is
+idle) and for the memory errors, and 0 for every other error.
+
+When several errors are found in one cycle, the log takes the first in this order:
+REQ (ingress), RSP_IN, snoop responses, CompAck and memory read errors, DAT_IN, and
+memory write errors. Within one of these, the lowest agent comes first. A DAT_IN
+error of an agent that already has one waiting to be reported is counted but
+reaches the log only if the log is still armed when its turn comes, so the log then
+holds the earliest reported rather than the earliest found.
 
 Connect and disconnect
 ----------------------
 
 After reset every agent is connected. Setting an agent's bit in ``CONNECT_CTRL``
-connects it: the home starts returning its REQ, RSP_IN and DAT_IN credits from
-zero, one per cycle, and sets ``CONNECT_STATUS``. Software quiesces and flushes
-an agent before it clears the bit. Disconnect then proceeds in this order:
+connects a disconnected agent. In the cycle after the access cycle of the write
+``CONNECT_STATUS`` is set, and from then on the home returns the agent's REQ, RSP_IN
+and DAT_IN credits from zero, one per cycle, and counts its SNP, RSP_OUT and DAT_OUT
+credits from zero. Software quiesces and flushes an agent before it clears the bit.
+Disconnect then proceeds in this order, and ``CONNECT_BUSY`` is set from the write
+until the last step:
 
-#. Requests from the agent that hold no grant receive an error completion. A
-   grant that is owed or issued counts as an outstanding transaction, so grants
-   are still issued and honoured.
-#. The home waits until every transaction of the agent has completed and every
-   snoop response it owes has arrived.
-#. The SF is swept and the agent is removed from pointer and exact-vector
-   entries. Pair-vector bits are left as they are.
-#. The agent is removed from the target set of every new snoop, and the home
-   waits until no snoop to it is pending or unanswered.
+#. Requests from the agent that hold no grant receive an error completion and are
+   logged as ``ERR_DISCONNECTED``. A grant that is owed or issued counts as an
+   outstanding transaction, so grants are still issued and honoured.
+#. The home waits until the agent has no request in its REQ buffer, no grant owed or
+   issued, no live transaction, no snoop response owed and no RSP_OUT message waiting
+   for it.
+#. The SF is swept. One sweep pass per set enters the request pipeline between
+   other passes, so traffic continues, and it rewrites every way of the set. The
+   agent is removed from pointer and exact-vector entries, and an entry left without
+   a holder becomes I. A pointer entry that loses ``ptr0`` becomes S with the other
+   pointer as its single holder. A pair-vector bit is cleared only when neither agent
+   of its pair is connected, and is kept while the partner is connected. An agent
+   that ends step 2 while sweep passes run for others joins them at the next set, and
+   its sweep ends once the passes have gone through every set, so agents leaving at
+   different times share the passes.
+#. The agent is removed from the target set of every new snoop. The home waits
+   until no snoop to it is pending or unanswered, every transaction that was live
+   when it was removed has completed, so no data from the agent is still due, and no
+   RSP_OUT message waits for it.
 #. Every credit counter the home keeps for the agent is cleared, and
    ``CONNECT_STATUS`` and ``CONNECT_BUSY`` are cleared.
 
-A disconnected agent holds no credit on either side. It must clear its own
-counters when it is disconnected, so a later connect starts both sides from
-zero. Messages from a disconnected agent are dropped and logged as
-``ERR_DISCONNECTED``.
+The agent must answer every snoop it receives before step 5, which a flushed agent
+does with a miss. ``HOME_STATUS[1]`` is set from the start of a sweep to the end of
+step 5. A sweep pass waits at most three cycles for other passes before it takes the
+pipeline, so a sweep takes between one and about four cycles per SF set (8192 or 2048
+sets), and it passes no set that an older pass is still changing.
+
+A disconnected agent holds no credit on either side. It must clear its own counters
+when it is disconnected, so a later connect starts both sides from zero and offers
+each credit once. A connect requested while a disconnect is in progress starts once
+the disconnect has completed. Any flit from a disconnected agent is dropped and
+logged as ``ERR_DISCONNECTED``, and credit pulses from it are ignored. A reset during
+a sweep leaves every agent connected and the SF invalid, as any reset does.
