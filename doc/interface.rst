@@ -824,12 +824,14 @@ The bound is stated in terms of these quantities.
    * - R\ :sub:`c`
      - ``CLASS_RESERVE`` of class c
    * - H
-     - The longest tracker hold time seen in the run, taken as the longest time
-       from a request flit accepted by the home to the end of its transaction
-       (its CompAck, or its last response or data when it has no CompAck)
+     - The longest tracker hold time seen in the run, from the cycle a request
+       takes its tracker to the end of its transaction (its CompAck, or its last
+       response or data when it has no CompAck). Waiting in a request slot is
+       not part of it. For a read that misses in the SF the tracker is taken no
+       earlier than 6 cycles before its AR, which is how the hold is observed
    * - S
      - The longest time in the run from a CreditGrant to the resent request
-       that uses it
+       that uses it, counted only while the agent holds a REQ credit
 
 Grants of one class to one agent are matched to that agent's RetryAcks of that
 class in order, so the wait that is bounded is that of the agent's oldest owed
@@ -852,7 +854,9 @@ RSP_OUT and DAT_OUT traffic and resends within S.
   agents. It is therefore issued within B\ :sub:`c` = N G\ :sub:`c` cycles. When
   R\ :sub:`c` is at least 1, B\ :sub:`c` is also at most
   2 ceil(N / R\ :sub:`c`) (H + S), and the smaller value applies.
-* A granted request completes within S + H cycles of its CreditGrant.
+* A granted request completes within S + 2 H cycles of its CreditGrant. The
+  tracker its grant holds may still be draining when the grant is sent, and it
+  frees within H.
 
 No class starves while a higher class is busy, because each of these bounds is
 independent of the load of the other classes.
