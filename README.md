@@ -167,6 +167,13 @@ Each line names what fails or is missing and why.
   flow were not run to completion for this landing. Paths that look long (64-wide
   round-robin arbiters in the snoop unit, the P3 decision, grant selection in the
   ingress) are unverified.
+- The ingress admission cone misses 450 MHz in synthesis before placement (worst
+  slack about -2.3 ns in the large build): the tracker counts feed the per-class
+  admission compares, the class choice, the round robin and the offer register in one
+  cycle. The counts and the per-class admission results are to be registered.
+- With granted resends arriving back to back from one class alone, the free trackers
+  were seen one below the eviction reserve with no eviction live. The admission check
+  is suspected to see a tracker count one cycle behind the P0 allocation. Not fixed.
 - The SymbiYosys proofs, coverage collection and the gate-level check are not written
   yet; CI runs lint, test, elab and the mutants.
 - `.ci/run` has not been timed on an idle four-core machine. With four jobs on an 8-core
