@@ -127,25 +127,119 @@ package nhn_tb_pkg;
     return op inside {SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_MAKE_INVALID};
   endfunction
 
+  typedef logic [LineBytes-1:0] line_strb_t;
+
+  // one line's share of an I/O write burst
+  typedef struct {
+    line_data_t data;
+    line_strb_t strobe;
+    int unsigned tag;
+  } io_write_t;
+
   // the latest value of every line
   class nhn_tb_ref;
     line_data_t latest[line_t];
+
+    // I/O writes taken by the port whose place in the line's order is not known yet, oldest first
+    io_write_t io_pending[line_t][$];
+
+    // every value a line has had, for reads that span a change
+    line_data_t history[line_t][$];
+    longint unsigned history_cycle[line_t][$];
 
     function line_data_t value(line_t line);
       return latest.exists(line) ? latest[line] : mem_read(line);
     endfunction
 
     function void store(line_t line, line_data_t data);
+      first_note(line);
       latest[line] = data;
+      note(line);
     endfunction
 
     // a dropped dirty copy leaves memory as the value
     function void forget(line_t line);
+      first_note(line);
       if (latest.exists(line)) latest.delete(line);
+      note(line);
     endfunction
 
     function void clear();
       latest.delete();
+      io_pending.delete();
+      history.delete();
+      history_cycle.delete();
+    endfunction
+
+    function void first_note(line_t line);
+      if (history.exists(line)) return;
+      history[line].push_back(value(line));
+      history_cycle[line].push_back(0);
+    endfunction
+
+    function void note(line_t line);
+      history[line].push_back(value(line));
+      history_cycle[line].push_back(now);
+    endfunction
+
+    function line_data_t merge(line_data_t base, line_data_t data, line_strb_t strobe);
+      for (int b = 0; b < LineBytes; b++) if (strobe[b]) base[b*8+:8] = data[b*8+:8];
+      return base;
+    endfunction
+
+    function bit same(line_data_t a, line_data_t b, line_strb_t mask);
+      for (int k = 0; k < LineBytes; k++) if (mask[k] && a[k*8+:8] != b[k*8+:8]) return 0;
+      return 1;
+    endfunction
+
+    function void io_write(line_t line, line_data_t data, line_strb_t strobe, int unsigned tag);
+      io_pending[line].push_back('{data: data, strobe: strobe, tag: tag});
+    endfunction
+
+    // a write and every older one to its line are done; a suppressed write leaves the line alone
+    function void io_commit(line_t line, int unsigned tag, bit suppressed = 0);
+      int found = 0;
+      if (!io_pending.exists(line)) return;
+      foreach (io_pending[line][k]) if (io_pending[line][k].tag == tag) found = 1;
+      if (!found) return;
+      first_note(line);
+      while (io_pending[line].size() > 0) begin
+        io_write_t write = io_pending[line].pop_front();
+        if (!(suppressed && write.tag == tag)) begin
+          latest[line] = merge(value(line), write.data, write.strobe);
+          note(line);
+        end
+        if (write.tag == tag) break;
+      end
+      if (io_pending[line].size() == 0) io_pending.delete(line);
+    endfunction
+
+    // read data is the latest value, or that value with the oldest pending I/O writes applied,
+    // which are then known to be done
+    function bit read_ok(line_t line, line_data_t data, line_strb_t mask = '1);
+      line_data_t candidate = value(line);
+      if (same(candidate, data, mask)) return 1;
+      if (!io_pending.exists(line)) return 0;
+      foreach (io_pending[line][k]) begin
+        candidate = merge(candidate, io_pending[line][k].data, io_pending[line][k].strobe);
+        if (same(candidate, data, mask)) begin
+          io_commit(line, io_pending[line][k].tag);
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // an I/O read may also return any value the line had since its burst was accepted
+    function bit io_read_ok(line_t line, line_data_t data, line_strb_t mask,
+                            longint unsigned since);
+      int first = 0;
+      if (read_ok(line, data, mask)) return 1;
+      if (!history.exists(line)) return 0;
+      foreach (history_cycle[line][k]) if (history_cycle[line][k] <= since) first = k;
+      for (int k = first; k < history[line].size(); k++)
+        if (same(history[line][k], data, mask)) return 1;
+      return 0;
     endfunction
   endclass
 
@@ -840,7 +934,7 @@ package nhn_tb_pkg;
         check_own_copy(txn, "CleanUnique");
         cache[line].st = (st == CS_O || txn.data_dirty) ? CS_M : txn.grant;
       end else begin
-        if (txn.data != model.value(line)) begin
+        if (!model.read_ok(line, txn.data)) begin
           fail($sformatf(
                "%s: CompData for line %h (opcode %0d) carries a stale value", name(), line, txn.op
                ));

@@ -247,7 +247,7 @@ package nhn_tb_test_pkg;
       end
     endfunction
 
-    function int unsigned test_cycle_limit(string name);
+    virtual function int unsigned test_cycle_limit(string name);
       if (name.len() > 5 && name.substr(0, 4) == "tput_") return 120000;
       if (name.len() >= 6 && name.substr(0, 5) == "random") return 150000;
       if (name == "wb_stream") return 60000;
@@ -2285,7 +2285,7 @@ package nhn_tb_test_pkg;
       expect_no_report("traffic after an R error");
     endtask
 
-    task run_test(string name);
+    virtual task run_test(string name);
       case (name)
         "smoke": test_smoke();
         "read_states": test_read_states();

@@ -4,6 +4,8 @@ module nhn_tb_top;
   import nhn_pkg::*;
   import nhn_tb_pkg::*;
   import nhn_tb_test_pkg::*;
+  import nhn_tb_dma_pkg::*;
+  import nhn_tb_io_test_pkg::*;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -83,6 +85,28 @@ module nhn_tb_top;
   logic                        irq;
   logic                        io_noise;
 
+  // DMA master
+  logic                        io_awvalid;
+  logic        [    IoIdW-1:0] io_awid;
+  addr_t                       io_awaddr;
+  logic        [          7:0] io_awlen;
+  logic        [          2:0] io_awsize;
+  logic        [          1:0] io_awburst;
+  logic        [          3:0] io_awqos;
+  logic                        io_wvalid;
+  logic        [  IoDataW-1:0] io_wdata;
+  logic        [  IoStrbW-1:0] io_wstrb;
+  logic                        io_wlast;
+  logic                        io_bready;
+  logic                        io_arvalid;
+  logic        [    IoIdW-1:0] io_arid;
+  addr_t                       io_araddr;
+  logic        [          7:0] io_arlen;
+  logic        [          2:0] io_arsize;
+  logic        [          1:0] io_arburst;
+  logic        [          3:0] io_arqos;
+  logic                        io_rready;
+
   // flits an agent sends on purpose without a credit
   agent_mask_t                 req_forced;
   agent_mask_t                 rspi_forced;
@@ -140,33 +164,33 @@ module nhn_tb_top;
       .m_axi_rdata_i  (rdata),
       .m_axi_rresp_i  (rresp),
       .m_axi_rlast_i  (rlast),
-      .s_axi_awvalid_i(io_noise),
+      .s_axi_awvalid_i(io_awvalid || io_noise),
       .s_axi_awready_o(io_awready),
-      .s_axi_awid_i   ('0),
-      .s_axi_awaddr_i ('0),
-      .s_axi_awlen_i  ('0),
-      .s_axi_awsize_i ('0),
-      .s_axi_awburst_i('0),
-      .s_axi_awqos_i  ('0),
-      .s_axi_wvalid_i (io_noise),
+      .s_axi_awid_i   (io_awid),
+      .s_axi_awaddr_i (io_awaddr),
+      .s_axi_awlen_i  (io_awlen),
+      .s_axi_awsize_i (io_awsize),
+      .s_axi_awburst_i(io_awburst),
+      .s_axi_awqos_i  (io_awqos),
+      .s_axi_wvalid_i (io_wvalid || io_noise),
       .s_axi_wready_o (io_wready),
-      .s_axi_wdata_i  ('0),
-      .s_axi_wstrb_i  ('0),
-      .s_axi_wlast_i  (1'b0),
+      .s_axi_wdata_i  (io_wdata),
+      .s_axi_wstrb_i  (io_wstrb),
+      .s_axi_wlast_i  (io_wlast),
       .s_axi_bvalid_o (io_bvalid),
-      .s_axi_bready_i (1'b1),
+      .s_axi_bready_i (io_bready),
       .s_axi_bid_o    (io_bid),
       .s_axi_bresp_o  (io_bresp),
-      .s_axi_arvalid_i(io_noise),
+      .s_axi_arvalid_i(io_arvalid || io_noise),
       .s_axi_arready_o(io_arready),
-      .s_axi_arid_i   ('0),
-      .s_axi_araddr_i ('0),
-      .s_axi_arlen_i  ('0),
-      .s_axi_arsize_i ('0),
-      .s_axi_arburst_i('0),
-      .s_axi_arqos_i  ('0),
+      .s_axi_arid_i   (io_arid),
+      .s_axi_araddr_i (io_araddr),
+      .s_axi_arlen_i  (io_arlen),
+      .s_axi_arsize_i (io_arsize),
+      .s_axi_arburst_i(io_arburst),
+      .s_axi_arqos_i  (io_arqos),
       .s_axi_rvalid_o (io_rvalid),
-      .s_axi_rready_i (1'b1),
+      .s_axi_rready_i (io_rready),
       .s_axi_rid_o    (io_rid),
       .s_axi_rdata_o  (io_rdata),
       .s_axi_rresp_o  (io_rresp),
@@ -244,7 +268,7 @@ module nhn_tb_top;
   );
 
   nhn_tb_env env;
-  nhn_tb_tests tests;
+  nhn_tb_io_tests tests;
   // home-side credit view of every channel
   int home_snp_credits[NumAgents];
   int home_rspo_credits[NumAgents];
@@ -316,6 +340,88 @@ module nhn_tb_top;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // cycle step of the DMA master
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      if (io_master != null) io_master.reset();
+      io_awvalid <= 1'b0;
+      io_awid <= '0;
+      io_awaddr <= '0;
+      io_awlen <= '0;
+      io_awsize <= '0;
+      io_awburst <= '0;
+      io_awqos <= '0;
+      io_wvalid <= 1'b0;
+      io_wdata <= '0;
+      io_wstrb <= '0;
+      io_wlast <= 1'b0;
+      io_bready <= 1'b0;
+      io_arvalid <= 1'b0;
+      io_arid <= '0;
+      io_araddr <= '0;
+      io_arlen <= '0;
+      io_arsize <= '0;
+      io_arburst <= '0;
+      io_arqos <= '0;
+      io_rready <= 1'b0;
+    end else if (io_master != null) begin
+      now = cycle;
+      io_master.step(io_awready, io_wready, io_bvalid, io_bid, io_bresp, io_arready, io_rvalid,
+                     io_rid, io_rdata, io_rresp, io_rlast);
+      io_awvalid <= io_master.awvalid;
+      io_awid <= io_master.awid;
+      io_awaddr <= io_master.awaddr;
+      io_awlen <= io_master.awlen;
+      io_awsize <= io_master.awsize;
+      io_awburst <= io_master.awburst;
+      io_awqos <= io_master.awqos;
+      io_wvalid <= io_master.wvalid;
+      io_wdata <= io_master.wdata;
+      io_wstrb <= io_master.wstrb;
+      io_wlast <= io_master.wlast;
+      io_bready <= io_master.bready;
+      io_arvalid <= io_master.arvalid;
+      io_arid <= io_master.arid;
+      io_araddr <= io_master.araddr;
+      io_arlen <= io_master.arlen;
+      io_arsize <= io_master.arsize;
+      io_arburst <= io_master.arburst;
+      io_arqos <= io_master.arqos;
+      io_rready <= io_master.rready;
+    end
+  end
+
+  // handshake rules at the I/O port
+  property p_io_stable_r;
+    @(posedge clk) disable iff (!rst_n) io_rvalid && !io_rready |=> io_rvalid && $stable(
+        {io_rid, io_rdata, io_rresp, io_rlast}
+    );
+  endproperty
+  property p_io_stable_b;
+    @(posedge clk) disable iff (!rst_n) io_bvalid && !io_bready |=> io_bvalid && $stable(
+        {io_bid, io_bresp}
+    );
+  endproperty
+  property p_io_known;
+    @(posedge clk) disable iff (!rst_n) !$isunknown(
+        {io_awready, io_wready, io_arready, io_bvalid, io_rvalid}
+    ) && !(io_rvalid && $isunknown(
+        {io_rid, io_rresp, io_rlast}
+    )) && !(io_bvalid && $isunknown(
+        {io_bid, io_bresp}
+    ));
+  endproperty
+
+  a_io_stable_r :
+  assert property (p_io_stable_r)
+  else fail("I/O R changed while stalled");
+  a_io_stable_b :
+  assert property (p_io_stable_b)
+  else fail("I/O B changed while stalled");
+  a_io_known :
+  assert property (p_io_known)
+  else fail("unknown valid, ready or response at the I/O port");
 
   // well-formed flits, so that one taken in reset would draw a response
   function automatic req_flit_t noise_req();
@@ -478,6 +584,7 @@ module nhn_tb_top;
     verbose = $test$plusargs("VERBOSE");
     void'($urandom(seed));
     env   = new();
+    io_master = new(env.model);
     tests = new(ctrl, env, name);
     limit = tests.cycle_limit();
     fork
