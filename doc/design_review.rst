@@ -41,7 +41,7 @@ the model results document.
      - critical
      - The I/O port owns line slots for its data and merges. R toward memory never
        waits for I/O order or the DMA's RREADY.
-     - planned with the I/O port, which is not built yet
+     - ``large/r3_io_read_order``, ``small/r3_io_read_order``, ``io_bp_independence`` in both builds
    * - R4
      - An M holder's CleanShared leaves memory stale, and an O holder's ReadUnique
        overwrites its own dirty copy with memory data.
@@ -56,7 +56,7 @@ the model results document.
      - major
      - A tracker takes its write-tracking entry when it queues the write and
        completes only after that.
-     - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW backpressure, then a read of the line); the shared-counter atomic test is planned with the atomic unit
+     - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW backpressure, then a read of the line), ``large/r5_io_write_held``, ``small/r5_io_write_held`` (the same for an I/O write); the shared-counter atomic test is planned with the atomic unit
    * - R6
      - A retried WriteBackFull loses its grant when the agent is disconnected,
        the sweep removes the agent, and a later read returns stale memory.
@@ -76,7 +76,7 @@ the model results document.
      - critical
      - An R error in a merge or atomic suppresses the write and returns the
        error, and is logged.
-     - planned with the atomic unit and the I/O port; a read error carried in CompData is exercised by ``random_err``
+     - ``large/io_err_mem_read``, ``small/io_err_mem_read`` for the I/O port; planned with the atomic unit; a read error carried in CompData is exercised by ``random_err``
    * - R9
      - Once the SF is full every miss evicts. Two reserved eviction trackers and
        Evicts holding trackers cap the rate well below target.
@@ -118,7 +118,7 @@ the model results document.
      - critical
      - At least one slot is kept for reads and one for writes, and a write line
        enters only with all its data.
-     - planned with the I/O port, which is not built yet
+     - ``large/s2_io_write_slot``, ``small/s2_io_write_slot``
    * - S3
      - A woken successor has no way pin, so its line can be evicted before it
        re-enters, repeatedly.
@@ -139,7 +139,7 @@ the model results document.
      - critical
      - The I/O port holds a line operation until older I/O operations to the same
        line complete.
-     - planned with the I/O port, which is not built yet
+     - ``large/s5_io_same_line``, ``small/s5_io_same_line``
    * - S6
      - Live evictions were not counted against the eviction reserve, so the reserve
        of 2 ran dry under an SF-full stream and misses replayed.

@@ -146,8 +146,10 @@ package nhn_tb_dma_pkg;
     endfunction
 
     function string text();
-      return $sformatf("%s id %0d addr %h len %0d size %0d burst %0d", write ? "write" : "read",
-                       id, addr, len, size, kind);
+      string direction = "read";
+      if (write) direction = "write";
+      return $sformatf("%s id %0d addr %h len %0d size %0d burst %0d", direction, id, addr, len,
+                       size, kind);
     endfunction
   endclass
 
@@ -416,6 +418,10 @@ package nhn_tb_dma_pkg;
       end else begin
         if (first_ar_cycle == 0) first_ar_cycle = now;
         read_open[burst.id].push_back(burst);
+
+        // memory can change under a line before the write that changed it is known to be done,
+        // so the value at acceptance is kept
+        foreach (burst.segments[k]) model.note(burst.segments[k].line);
       end
       if (verbose) $display("%0d DMA accepted %s", now, burst.text());
     endfunction
