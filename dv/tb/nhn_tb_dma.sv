@@ -348,9 +348,14 @@ package nhn_tb_dma_pkg;
     endfunction
 
     function nhn_tb_io_burst random_unserved(bit write, io_id_t id, addr_t addr);
-      int roll = int'($urandom % 2);
-      if (roll == 0) return make(write, id, addr, int'(pick(1, 8)), 4, BurstFixed);
-      return make(write, id, {addr[AddrW-1:12], 12'hff0}, int'(pick(2, 16)), 4, BurstIncr);
+      case ($urandom % 6)
+        0: return make(write, id, addr, int'(pick(1, 8)), 4, BurstFixed);
+        1: return make(write, id, addr, int'(pick(1, 4)), 4, 2'd3);
+        2: return make(write, id, addr & ~addr_t'(31), int'(pick(1, 4)), int'(pick(5, 7)));
+        3: return make(write, id, addr & ~addr_t'(15), 2 * int'(pick(1, 4)) + 1, 4, BurstWrap);
+        4: return make(write, id, addr | addr_t'(1), 4, 2, BurstWrap);
+        default: return make(write, id, {addr[AddrW-1:12], 12'hff0}, int'(pick(2, 16)), 4);
+      endcase
     endfunction
 
     // some beats full, some partial, a few with no strobe at all
