@@ -81,7 +81,7 @@ package nhn_tb_dma_pkg;
           return (addr >> 12) == (last >> 12);
         end
         BurstWrap: return (len inside {8'd1, 8'd3, 8'd7, 8'd15}) && addr == aligned;
-        default: return 0;
+        default:   return 0;
       endcase
     endfunction
 
@@ -122,7 +122,7 @@ package nhn_tb_dma_pkg;
           seg.first_beat = n;
           segments.push_back(seg);
         end
-        seg.last_beat = n;
+        seg.last_beat   = n;
         beat_segment[n] = segments.size() - 1;
         for (addr_t b = at; b < (at & ~addr_t'(nb - 1)) + nb; b++) begin
           int unsigned lane = int'(b % IoBeatBytes);
@@ -148,8 +148,9 @@ package nhn_tb_dma_pkg;
     function string text();
       string direction = "read";
       if (write) direction = "write";
-      return $sformatf("%s id %0d addr %h len %0d size %0d burst %0d", direction, id, addr, len,
-                       size, kind);
+      return $sformatf(
+          "%s id %0d addr %h len %0d size %0d burst %0d", direction, id, addr, len, size, kind
+      );
     endfunction
   endclass
 
@@ -397,8 +398,12 @@ package nhn_tb_dma_pkg;
       if (bvalid && bready) take_b(bid, bresp);
       if (rvalid && rready) take_r(rid, rdata, rresp, rlast);
       if (reads_open > IoMaxOutstanding / 2 || writes_open > IoMaxOutstanding / 2)
-        fail($sformatf("I/O port holds %0d reads and %0d writes, more than %0d of either",
-                       reads_open, writes_open, IoMaxOutstanding / 2));
+        fail($sformatf(
+             "I/O port holds %0d reads and %0d writes, more than %0d of either",
+             reads_open,
+             writes_open,
+             IoMaxOutstanding / 2
+             ));
       if (open_count > open_max) open_max = open_count;
 
       generate_random();
@@ -495,8 +500,10 @@ package nhn_tb_dma_pkg;
       if (!burst.served) begin
         foreach (burst.rresp[n]) begin
           if (burst.rresp[n] != RespSlverr) begin
-            fail($sformatf("I/O unserved %s beat %0d answered %0d, not SLVERR", burst.text(), n,
-                           burst.rresp[n]));
+            fail(
+                $sformatf(
+                "I/O unserved %s beat %0d answered %0d, not SLVERR", burst.text(), n, burst.rresp[n]
+                ));
             break;
           end
         end
@@ -513,7 +520,8 @@ package nhn_tb_dma_pkg;
           int unsigned nb = burst.bytes_per_beat();
           addr_t at = burst.beat_addr[n];
           if (burst.rresp[n] != resp)
-            fail($sformatf("I/O beats of line %h in %s differ in response", seg.line, burst.text()));
+            fail($sformatf("I/O beats of line %h in %s differ in response", seg.line, burst.text()
+                 ));
           for (addr_t b = at; b < (at & ~addr_t'(nb - 1)) + nb; b++) begin
             seen[(b%LineBytes)*8+:8] = burst.rdata[n][(b%IoBeatBytes)*8+:8];
           end
@@ -567,11 +575,11 @@ package nhn_tb_dma_pkg;
       if (!(wvalid && !w_taken)) begin
         wvalid = 0;
         if (w_q.size() > 0 && !hold_w && !chance(w_gap_pct)) begin
-          burst = w_q[0];
+          burst  = w_q[0];
           wvalid = 1;
-          wdata = burst.wdata[burst.w_sent];
-          wstrb = burst.wstrb[burst.w_sent];
-          wlast = (burst.w_sent == burst.beats() - 1);
+          wdata  = burst.wdata[burst.w_sent];
+          wstrb  = burst.wstrb[burst.w_sent];
+          wlast  = (burst.w_sent == burst.beats() - 1);
         end
       end
 

@@ -73,16 +73,20 @@ package nhn_tb_io_test_pkg;
       dma.copy_mode = 0;
       while (!dma.idle()) begin
         if (waited++ > limit) begin
-          fail($sformatf("I/O bursts still open after %0d cycles (%0d open)", limit,
-                         dma.open_count));
-          foreach (dma.read_open[i])
-            foreach (dma.read_open[i][k])
+          fail($sformatf("I/O bursts still open after %0d cycles (%0d open)", limit, dma.open_count
+               ));
+          foreach (dma.read_open[i]) begin
+            foreach (dma.read_open[i][k]) begin
               $display("  open %s, %0d beats seen", dma.read_open[i][k].text(),
                        dma.read_open[i][k].r_seen);
-          foreach (dma.write_open[i])
-            foreach (dma.write_open[i][k])
+            end
+          end
+          foreach (dma.write_open[i]) begin
+            foreach (dma.write_open[i][k]) begin
               $display("  open %s, %0d beats sent", dma.write_open[i][k].text(),
                        dma.write_open[i][k].w_sent);
+            end
+          end
           finish_report();
         end
         @(posedge vif.clk);
@@ -94,22 +98,23 @@ package nhn_tb_io_test_pkg;
       finish_traffic();
       if (dma.bursts_done == 0) fail("no I/O burst completed");
       $display("RESULT io_bursts done %0d lines read %0d written %0d slverr %0d open max %0d",
-               dma.bursts_done, dma.read_lines_done, dma.write_lines_done,
-               dma.slverr_seen, dma.open_max);
+               dma.bursts_done, dma.read_lines_done, dma.write_lines_done, dma.slverr_seen,
+               dma.open_max);
     endtask
 
     function void expect_resp(nhn_tb_io_burst burst, logic [1:0] resp, string what);
       if (burst.resp != resp)
-        fail($sformatf("%s: %s ended with response %0d, expected %0d", what, burst.text(),
-                       burst.resp, resp));
+        fail($sformatf(
+             "%s: %s ended with response %0d, expected %0d", what, burst.text(), burst.resp, resp));
     endfunction
 
     // the merge of a write burst into a line, worked out here from the burst alone
     function line_data_t merged(line_data_t base, nhn_tb_io_burst burst, line_t line);
       foreach (burst.segments[k]) begin
         if (burst.segments[k].line != line) continue;
-        for (int b = 0; b < LineBytes; b++)
+        for (int b = 0; b < LineBytes; b++) begin
           if (burst.segments[k].strobe[b]) base[b*8+:8] = burst.segments[k].data[b*8+:8];
+        end
       end
       return base;
     endfunction
@@ -118,8 +123,9 @@ package nhn_tb_io_test_pkg;
       line_data_t data = '0;
       foreach (burst.beat_addr[n]) begin
         if (addr_line(burst.beat_addr[n]) != line) continue;
-        for (int k = 0; k < int'(IoBeatBytes); k++)
+        for (int k = 0; k < int'(IoBeatBytes); k++) begin
           data[((burst.beat_addr[n]%LineBytes)+k)*8+:8] = burst.rdata[n][k*8+:8];
+        end
       end
       return data;
     endfunction
@@ -222,7 +228,8 @@ package nhn_tb_io_test_pkg;
       io_wait(burst);
       expect_resp(burst, RespOkay, "partial write over M");
       expect_snoops(line, mask(0), "partial write over M");
-      if (!snooped_with(0, line, SNP_UNIQUE, 0)) fail("partial write over M: owner not sent SnpUnique");
+      if (!snooped_with(0, line, SNP_UNIQUE, 0))
+        fail("partial write over M: owner not sent SnpUnique");
       expect_state(0, line, CS_I, "partial write over M");
       expected = merged(owner_data, burst, line);
       wait_memory(100);
@@ -328,7 +335,8 @@ package nhn_tb_io_test_pkg;
         int seen = 0;
         foreach (env.agents[a]) seen += env.agents[a].snoops_seen(lines[k]);
         if (seen != snoops[k]) fail($sformatf("%s: line %h snooped", what, lines[k]));
-        if (ar_cycle(lines[k]) > since) fail($sformatf("%s: memory read of line %h", what, lines[k]));
+        if (ar_cycle(lines[k]) > since)
+          fail($sformatf("%s: memory read of line %h", what, lines[k]));
         if (aw_total(lines[k]) != writes[k])
           fail($sformatf("%s: memory write of line %h", what, lines[k]));
       end
@@ -341,7 +349,7 @@ package nhn_tb_io_test_pkg;
       addr_t page_end = {last, LineOffW'(0)} | 44'hfff;
       line_t first;
       wait_init();
-      last = addr_line(page_end);
+      last  = addr_line(page_end);
       first = last + 1;
       lines = '{last, first};
       dirty_at(0, last);
@@ -431,7 +439,8 @@ package nhn_tb_io_test_pkg;
       foreach (burst.rresp[n]) begin
         logic [1:0] want = (n < 4) ? RespSlverr : RespOkay;
         if (burst.rresp[n] != want)
-          fail($sformatf("read error: beat %0d answered %0d, expected %0d", n, burst.rresp[n], want));
+          fail($sformatf("read error: beat %0d answered %0d, expected %0d", n, burst.rresp[n], want
+               ));
       end
       wait_reports(200);
       expect_report("I/O read error", ERR_MEM_READ, IoSrc, ADDR_LINE_OR_BYTE, line_addr(line));
@@ -454,7 +463,8 @@ package nhn_tb_io_test_pkg;
       if (aw_total(line) != writes_before) fail("merge read error: the line was written");
       if (mem_read(line) != old_data) fail("merge read error: memory changed");
       wait_reports(200);
-      expect_report("I/O merge read error", ERR_MEM_READ, IoSrc, ADDR_LINE_OR_BYTE, line_addr(line));
+      expect_report("I/O merge read error", ERR_MEM_READ, IoSrc, ADDR_LINE_OR_BYTE, line_addr(line
+                    ));
 
       // a two-line partial write with the error on its second line writes only the first
       line = line_at(92, 4);
@@ -587,8 +597,9 @@ package nhn_tb_io_test_pkg;
       for (int k = 0; k < int'(count); k++) begin
         check = io_lines(0, 2, line_at(560 + 2 * k, 8), 2);
         io_wait(check);
-        foreach (check.rdata[n])
+        foreach (check.rdata[n]) begin
           if (check.rdata[n] != reads[k].rdata[n]) fail("copy: destination differs from source");
+        end
       end
       dma.copy_mode = 0;
       io_finish();
@@ -611,8 +622,8 @@ package nhn_tb_io_test_pkg;
         line = line_at(600 + k, 9);
         expected = mem_read(line);
         first = dma.make(1, io_id_t'(k % 2), line_addr(line), 4, 4, BurstIncr, 4'h0);
-        second = dma.make(1, io_id_t'(k % 3 == 0 ? k % 2 : 2), line_addr(line, 16), 2, 4,
-                            BurstIncr, 4'hf);
+        second = dma.make(1, io_id_t'(k % 3 == 0 ? k % 2 : 2), line_addr(line, 16), 2, 4, BurstIncr,
+                          4'hf);
         dma.random_strobes(first);
         dma.send(first);
         dma.send(second);
@@ -645,7 +656,8 @@ package nhn_tb_io_test_pkg;
       tail = io_lines(0, 5, line + 8, 1);
       wait_snoop(0, line);
       for (int a = 1; a < NumAgents; a++)
-        for (int k = 0; k < 3; k++) others.push_back(issue(a, REQ_READ_SHARED, line_at(710 + k, a)));
+        for (int k = 0; k < 3; k++)
+          others.push_back(issue(a, REQ_READ_SHARED, line_at(710 + k, a)));
       foreach (others[k]) wait_done(others[k], 3000);
       if (burst.done || tail.done) fail("R3: I/O read done while the owner held its snoop");
       if (burst.r_seen != 0) fail("R3: R beats of the first line old_data its data");
@@ -690,7 +702,9 @@ package nhn_tb_io_test_pkg;
       write = io_lines(1, 1, line);
 
       // the SnpMakeInvalid shows that the write has entered the home
-      while (env.agents[2].snoops_seen(line) == snoops) begin
+      while (env.agents[2].snoops_seen(
+          line
+      ) == snoops) begin
         if (now > held_from + 3000) begin
           fail("R5: the I/O write never snooped the sharer");
           finish_report();
@@ -711,7 +725,8 @@ package nhn_tb_io_test_pkg;
       // a read whose AR follows the B sees the write
       read = io_lines(0, 2, line);
       io_wait(read);
-      if (read_line(read, line) != merged('0, write, line)) fail("R5: the I/O read misses the write");
+      if (read_line(read, line) != merged('0, write, line))
+        fail("R5: the I/O read misses the write");
       io_finish();
     endtask
 
@@ -730,8 +745,9 @@ package nhn_tb_io_test_pkg;
 
       start = now;
       for (int k = 0; k < int'(count); k++)
-        bursts.push_back(io_lines(0, io_id_t'(k % IoIds), line_at(1000 + k * lines_per_burst, 13),
-                                  lines_per_burst));
+        bursts.push_back(
+            io_lines(
+            0, io_id_t'(k % IoIds), line_at(1000 + k * lines_per_burst, 13), lines_per_burst));
       foreach (bursts[k]) io_wait(bursts[k], 20000);
       last = 0;
       foreach (bursts[k]) if (bursts[k].done_cycle > last) last = bursts[k].done_cycle;
@@ -742,14 +758,15 @@ package nhn_tb_io_test_pkg;
       bursts.delete();
       start = now;
       for (int k = 0; k < int'(count); k++)
-        bursts.push_back(io_lines(1, io_id_t'(k % IoIds), line_at(1400 + k * lines_per_burst, 13),
-                                  lines_per_burst));
+        bursts.push_back(
+            io_lines(
+            1, io_id_t'(k % IoIds), line_at(1400 + k * lines_per_burst, 13), lines_per_burst));
       foreach (bursts[k]) io_wait(bursts[k], 20000);
       last = 0;
       foreach (bursts[k]) if (bursts[k].done_cycle > last) last = bursts[k].done_cycle;
       rate = real'(count * lines_per_burst) / real'(last - start);
-      $display("RESULT io_write_lines_per_cycle %0.3f (%0d lines in %0d-line bursts, 16 IDs)", rate,
-               count * lines_per_burst, lines_per_burst);
+      $display("RESULT io_write_lines_per_cycle %0.3f (%0d lines in %0d-line bursts, 16 IDs)",
+               rate, count * lines_per_burst, lines_per_burst);
       $display("RESULT io_bursts_open_max %0d", dma.open_max);
       io_finish();
     endtask
@@ -773,7 +790,7 @@ package nhn_tb_io_test_pkg;
       dma.random_unserved_pct = 3;
       wait_init();
       traffic_random = 1;
-      dma.random_on = 1;
+      dma.random_on  = 1;
       wait_cycles(length);
       if (with_reset) begin
         @(posedge vif.clk);
@@ -782,7 +799,7 @@ package nhn_tb_io_test_pkg;
         vif.rst_n = 1'b0;
         env.model.clear();
         traffic_random = 0;
-        dma.random_on = 0;
+        dma.random_on  = 0;
         wait_cycles(3 + $urandom % 12);
         @(negedge vif.clk);
         vif.rst_n = 1'b1;
@@ -794,7 +811,7 @@ package nhn_tb_io_test_pkg;
           dma.w_gap_pct = 30;
         end
         traffic_random = 1;
-        dma.random_on = 1;
+        dma.random_on  = 1;
         wait_cycles(length / 2);
       end
       io_drain(40000);
