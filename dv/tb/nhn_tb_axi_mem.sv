@@ -148,6 +148,7 @@ module nhn_tb_axi_mem
           mem_rerr_line.delete(rd.line);
         end
         if (rd.err) mem_rerr_count++;
+        if (rd.err) mem_rerr_cycle[rd.line] = cycle;
         mem_ar_count++;
         if (verbose) $display("%0d memory AR line %h id %0d", cycle, rd.line, rd.id);
         mem_ar_cycle[rd.line] = cycle;
@@ -223,6 +224,7 @@ module nhn_tb_axi_mem
           mem_berr_line.delete(wr.line);
         end
         if (wr.err) mem_berr_count++;
+        if (wr.err) mem_berr_cycle[wr.line] = cycle;
         void'(aw_q.pop_front());
         void'(w_q.pop_front());
         void'(w_q.pop_front());

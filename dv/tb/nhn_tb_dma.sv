@@ -199,6 +199,11 @@ package nhn_tb_dma_pkg;
     int unsigned bursts_done;
     int unsigned bursts_aborted;
     int unsigned slverr_seen;
+    int unsigned read_error_lines;
+
+    // memory errors are drawn at random, so SLVERR is taken where one hit a line of the burst,
+    // and writes cover whole lines so that no merge can be suppressed
+    bit errors_random;
 
     // outputs for the next cycle
     bit awvalid;
@@ -327,6 +332,7 @@ package nhn_tb_dma_pkg;
       addr_t addr = {line, LineOffW'($urandom)};
       io_id_t id = random_ids[$urandom%random_ids.size()];
       if (chance(random_unserved_pct)) return random_unserved(write, id, addr);
+      if (write && errors_random && addr_line(addr | 44'hfff) - line < 4) line = line - 4;
       if (kind == BurstWrap) begin
         beats = 2 << ($urandom % 4);
         addr &= ~addr_t'(nb - 1);
@@ -342,6 +348,11 @@ package nhn_tb_dma_pkg;
         if (beats > int'(room)) beats = int'(room);
         if (chance(10)) beats = int'(room);
         if (beats > 256) beats = 256;
+      end
+      if (write && errors_random) begin
+        addr  = {line, LineOffW'(0)};
+        beats = 4 * int'(pick(1, 4));
+        return make(write, id, addr, beats, 4, BurstIncr, 4'($urandom));
       end
       burst = make(write, id, addr, beats, size, kind, 4'($urandom));
       if (write) random_strobes(burst);
@@ -450,7 +461,9 @@ package nhn_tb_dma_pkg;
       if (!burst.served) begin
         if (bresp != RespSlverr)
           fail($sformatf("I/O unserved %s answered with B %0d, not SLVERR", burst.text(), bresp));
-      end else if (bresp != RespOkay && !(bresp == RespSlverr && burst.err_allowed)) begin
+      end else if (bresp != RespOkay && !(bresp == RespSlverr && (burst.err_allowed || memory_error(
+              burst
+          )))) begin
         fail($sformatf("I/O %s answered with B %0d", burst.text(), bresp));
       end
       if (bresp == RespSlverr) slverr_seen++;
@@ -481,6 +494,15 @@ package nhn_tb_dma_pkg;
       void'(read_open[rid].pop_front());
       check_read(burst);
       complete(burst);
+    endfunction
+
+    function bit memory_error(nhn_tb_io_burst burst);
+      if (!errors_random) return 0;
+      foreach (burst.segments[k]) begin
+        line_t line = burst.segments[k].line;
+        if (mem_berr_cycle.exists(line) && mem_berr_cycle[line] >= burst.accept_cycle) return 1;
+      end
+      return 0;
     endfunction
 
     function void complete(nhn_tb_io_burst burst);
@@ -527,9 +549,13 @@ package nhn_tb_dma_pkg;
           end
         end
         if (resp != RespOkay) begin
+          bit hit = errors_random && mem_rerr_cycle.exists(
+              seg.line
+          ) && mem_rerr_cycle[seg.line] >= burst.accept_cycle;
           burst.resp = resp;
           slverr_seen++;
-          if (!(resp == RespSlverr && burst.err_allowed))
+          read_error_lines++;
+          if (!(resp == RespSlverr && (burst.err_allowed || hit)))
             fail($sformatf("I/O %s line %h answered %0d", burst.text(), seg.line, resp));
           continue;
         end

@@ -819,6 +819,39 @@ package nhn_tb_io_test_pkg;
       if (dma.bursts_done < 50) fail($sformatf("only %0d I/O bursts done", dma.bursts_done));
     endtask
 
+    // random agent and I/O traffic with memory read and write errors
+    task test_random_io_err();
+      int unsigned length = (NumAgents > 4) ? 6000 : 8000;
+      int unsigned seen = 0;
+      int unsigned reports = 0;
+      setup_pools();
+      traffic_knobs(5, 5, 90, 5);
+      mem_rerr_pct = 4;
+      mem_berr_pct = 4;
+      dma.errors_random = 1;
+      dma.random_lines = {hot_lines, hot_set_lines, pool_lines};
+      for (int k = 0; k < int'(IoIds); k++) dma.random_ids.push_back(io_id_t'(k));
+      dma.random_unserved_pct = 3;
+      wait_init();
+      traffic_random = 1;
+      dma.random_on  = 1;
+      wait_cycles(length);
+      io_drain(40000);
+      io_finish();
+
+      // every read error reaches an agent's CompData or an I/O line's R beats
+      foreach (env.agents[a]) seen += env.agents[a].err_data_count;
+      $display("RESULT read_errors injected %0d delivered to agents %0d and on I/O lines %0d",
+               mem_rerr_count, seen, dma.read_error_lines);
+      if (mem_rerr_count == 0) fail("no read error was injected");
+      if (seen + dma.read_error_lines != mem_rerr_count) fail("read errors lost or invented");
+      foreach (err_log[k]) if (err_log[k].kind == ERR_MEM_WRITE) reports++;
+      $display("RESULT write_errors injected %0d reported %0d", mem_berr_count, reports);
+      if (reports != mem_berr_count)
+        fail($sformatf("%0d write errors injected, %0d reported", mem_berr_count, reports));
+      foreach (err_log[k]) if (err_log[k].kind inside {ERR_MEM_WRITE, ERR_MEM_READ}) err_claimed++;
+    endtask
+
     virtual task run_test(string name);
       case (name)
         "io_bursts": test_io_bursts();
@@ -837,6 +870,7 @@ package nhn_tb_io_test_pkg;
         "random_io": test_random_io(0, 0);
         "random_io_bp": test_random_io(1, 0);
         "random_io_reset": test_random_io(1, 1);
+        "random_io_err": test_random_io_err();
         default: super.run_test(name);
       endcase
     endtask

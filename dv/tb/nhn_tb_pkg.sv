@@ -60,6 +60,8 @@ package nhn_tb_pkg;
   int unsigned mem_berr_count;
   bit mem_rerr_line[line_t];
   bit mem_berr_line[line_t];
+  longint unsigned mem_rerr_cycle[line_t];
+  longint unsigned mem_berr_cycle[line_t];
   int unsigned mem_ar_count;
   int unsigned mem_aw_count;
   int unsigned mem_writes_pending;
@@ -134,6 +136,7 @@ package nhn_tb_pkg;
     line_data_t data;
     line_strb_t strobe;
     int unsigned tag;
+    longint unsigned accepted;
   } io_write_t;
 
   // the latest value of every line
@@ -147,6 +150,12 @@ package nhn_tb_pkg;
     line_data_t history[line_t][$];
     longint unsigned history_cycle[line_t][$];
 
+    // An agent can own a line and write it after an I/O write to the line has been done at the
+    // home but before its burst's B. When an agent changed the line after the write was taken,
+    // the value without the write stays possible until a transfer of the line shows which holds.
+    line_data_t alternatives[line_t][$];
+    longint unsigned agent_change[line_t];
+
     function line_data_t value(line_t line);
       return latest.exists(line) ? latest[line] : mem_read(line);
     endfunction
@@ -154,6 +163,8 @@ package nhn_tb_pkg;
     function void store(line_t line, line_data_t data);
       first_note(line);
       latest[line] = data;
+      alternatives.delete(line);
+      agent_change[line] = now;
       note(line);
     endfunction
 
@@ -161,6 +172,8 @@ package nhn_tb_pkg;
     function void forget(line_t line);
       first_note(line);
       if (latest.exists(line)) latest.delete(line);
+      alternatives.delete(line);
+      agent_change[line] = now;
       note(line);
     endfunction
 
@@ -169,6 +182,8 @@ package nhn_tb_pkg;
       io_pending.delete();
       history.delete();
       history_cycle.delete();
+      alternatives.delete();
+      agent_change.delete();
     endfunction
 
     function void first_note(line_t line);
@@ -193,7 +208,28 @@ package nhn_tb_pkg;
     endfunction
 
     function void io_write(line_t line, line_data_t data, line_strb_t strobe, int unsigned tag);
-      io_pending[line].push_back('{data: data, strobe: strobe, tag: tag});
+      io_pending[line].push_back('{data: data, strobe: strobe, tag: tag, accepted: now});
+    endfunction
+
+    // the latest value or one still possible
+    function bit possible(line_t line, line_data_t data, line_strb_t mask = '1);
+      if (same(value(line), data, mask)) return 1;
+      if (alternatives.exists(line))
+        foreach (alternatives[line][k]) if (same(alternatives[line][k], data, mask)) return 1;
+      return 0;
+    endfunction
+
+    function void apply(line_t line, io_write_t write);
+      bit open = agent_change.exists(line) && agent_change[line] > write.accepted;
+      line_data_t bases[$];
+      bases.push_back(value(line));
+      if (alternatives.exists(line)) foreach (alternatives[line][k]) bases.push_back(alternatives[line][k]);
+      alternatives.delete(line);
+      latest[line] = merge(bases[0], write.data, write.strobe);
+      for (int k = 1; k < bases.size(); k++)
+        alternatives[line].push_back(merge(bases[k], write.data, write.strobe));
+      if (open) foreach (bases[k]) alternatives[line].push_back(bases[k]);
+      note(line);
     endfunction
 
     // a write and every older one to its line are done; a suppressed write leaves the line alone
@@ -205,10 +241,7 @@ package nhn_tb_pkg;
       first_note(line);
       while (io_pending[line].size() > 0) begin
         io_write_t write = io_pending[line].pop_front();
-        if (!(suppressed && write.tag == tag)) begin
-          latest[line] = merge(value(line), write.data, write.strobe);
-          note(line);
-        end
+        if (!(suppressed && write.tag == tag)) apply(line, write);
         if (write.tag == tag) break;
       end
       if (io_pending[line].size() == 0) io_pending.delete(line);
@@ -217,17 +250,44 @@ package nhn_tb_pkg;
     // read data is the latest value, or that value with the oldest pending I/O writes applied,
     // which are then known to be done
     function bit read_ok(line_t line, line_data_t data, line_strb_t mask = '1);
-      line_data_t candidate = value(line);
-      if (same(candidate, data, mask)) return 1;
+      line_data_t bases[$];
+      int hits = 0;
+      int hit = -1;
+      bases.push_back(value(line));
+      if (alternatives.exists(line)) foreach (alternatives[line][k]) bases.push_back(alternatives[line][k]);
+      foreach (bases[b]) begin
+        if (same(bases[b], data, mask)) begin
+          hits++;
+          if (hit < 0) hit = b;
+        end
+      end
+      if (hits > 0) begin
+        if (hits == 1) settle(line, bases[hit]);
+        return 1;
+      end
       if (!io_pending.exists(line)) return 0;
-      foreach (io_pending[line][k]) begin
-        candidate = merge(candidate, io_pending[line][k].data, io_pending[line][k].strobe);
-        if (same(candidate, data, mask)) begin
-          io_commit(line, io_pending[line][k].tag);
-          return 1;
+      foreach (bases[b]) begin
+        line_data_t candidate = bases[b];
+        foreach (io_pending[line][k]) begin
+          candidate = merge(candidate, io_pending[line][k].data, io_pending[line][k].strobe);
+          if (same(candidate, data, mask)) begin
+            settle(line, bases[b]);
+            io_commit(line, io_pending[line][k].tag);
+            return 1;
+          end
         end
       end
       return 0;
+    endfunction
+
+    // a transfer showed which of the possible values the line holds
+    function void settle(line_t line, line_data_t data);
+      if (!alternatives.exists(line)) return;
+      alternatives.delete(line);
+      if (data != value(line)) begin
+        latest[line] = data;
+        note(line);
+      end
     endfunction
 
     // an I/O read may also return any value the line had since its burst was accepted
@@ -713,7 +773,7 @@ package nhn_tb_pkg;
       endcase
 
       if (fwd || home) begin
-        if (model.latest.exists(line) && data != model.value(line)) begin
+        if (model.latest.exists(line) && !model.read_ok(line, data)) begin
           fail($sformatf("%s: snoop of line %h supplies stale data", name(), line));
         end
       end
@@ -755,7 +815,7 @@ package nhn_tb_pkg;
 
     function void check_own_copy(nhn_tb_txn txn, string what);
       if (!cache.exists(txn.line)) return;
-      if (model.latest.exists(txn.line) && cache[txn.line].data != model.value(txn.line)) begin
+      if (model.latest.exists(txn.line) && !model.possible(txn.line, cache[txn.line].data)) begin
         fail($sformatf("%s: %s of line %h keeps a stale copy", name(), what, txn.line));
       end
     endfunction
@@ -1268,7 +1328,7 @@ package nhn_tb_pkg;
                 line
             ) && !agents[a].snoop_pending(
                 line, 1
-            ) && agents[a].cache[line].data != model.latest[line]) begin
+            ) && !model.possible(line, agents[a].cache[line].data)) begin
           fail($sformatf(
                "agent %0d holds line %h in %s with a stale value",
                a,
@@ -1317,7 +1377,7 @@ package nhn_tb_pkg;
                   line
               ) && !agents[a].snoop_pending(
                   line, 1
-              ) && agents[a].cache[line].data != model.latest[line]) begin
+              ) && !model.possible(line, agents[a].cache[line].data)) begin
             fail($sformatf(
                  "agent %0d holds line %h in %s with a stale value",
                  a,

@@ -504,7 +504,7 @@ package nhn_tb_test_pkg;
       wait_quiet(30000);
       wait_memory(400);
       foreach (env.model.latest[line]) begin
-        if (mem_read(line) != env.model.latest[line])
+        if (!env.model.possible(line, mem_read(line)))
           fail($sformatf("memory holds a stale value for line %h", line));
       end
       env.check_all();
