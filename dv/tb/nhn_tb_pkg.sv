@@ -219,11 +219,13 @@ package nhn_tb_pkg;
       return 0;
     endfunction
 
-    function void apply(line_t line, io_write_t write);
-      bit open = agent_change.exists(line) && agent_change[line] > write.accepted;
+    function void apply(line_t line, io_write_t write, bit seen);
+      bit open = !seen && agent_change.exists(line) && agent_change[line] > write.accepted;
       line_data_t bases[$];
       bases.push_back(value(line));
-      if (alternatives.exists(line)) foreach (alternatives[line][k]) bases.push_back(alternatives[line][k]);
+      if (alternatives.exists(line)) begin
+        foreach (alternatives[line][k]) bases.push_back(alternatives[line][k]);
+      end
       alternatives.delete(line);
       latest[line] = merge(bases[0], write.data, write.strobe);
       for (int k = 1; k < bases.size(); k++)
@@ -233,7 +235,7 @@ package nhn_tb_pkg;
     endfunction
 
     // a write and every older one to its line are done; a suppressed write leaves the line alone
-    function void io_commit(line_t line, int unsigned tag, bit suppressed = 0);
+    function void io_commit(line_t line, int unsigned tag, bit suppressed = 0, bit seen = 0);
       int found = 0;
       if (!io_pending.exists(line)) return;
       foreach (io_pending[line][k]) if (io_pending[line][k].tag == tag) found = 1;
@@ -241,7 +243,7 @@ package nhn_tb_pkg;
       first_note(line);
       while (io_pending[line].size() > 0) begin
         io_write_t write = io_pending[line].pop_front();
-        if (!(suppressed && write.tag == tag)) apply(line, write);
+        if (!(suppressed && write.tag == tag)) apply(line, write, seen);
         if (write.tag == tag) break;
       end
       if (io_pending[line].size() == 0) io_pending.delete(line);
@@ -254,7 +256,9 @@ package nhn_tb_pkg;
       int hits = 0;
       int hit = -1;
       bases.push_back(value(line));
-      if (alternatives.exists(line)) foreach (alternatives[line][k]) bases.push_back(alternatives[line][k]);
+      if (alternatives.exists(line)) begin
+        foreach (alternatives[line][k]) bases.push_back(alternatives[line][k]);
+      end
       foreach (bases[b]) begin
         if (same(bases[b], data, mask)) begin
           hits++;
@@ -272,7 +276,7 @@ package nhn_tb_pkg;
           candidate = merge(candidate, io_pending[line][k].data, io_pending[line][k].strobe);
           if (same(candidate, data, mask)) begin
             settle(line, bases[b]);
-            io_commit(line, io_pending[line][k].tag);
+            io_commit(line, io_pending[line][k].tag, 0, 1);
             return 1;
           end
         end
