@@ -562,6 +562,35 @@ package nhn_tb_io_test_pkg;
       io_finish();
     endtask
 
+    // 16 reads and 16 writes outstanding at most, each direction on its own
+    task test_io_outstanding();
+      nhn_tb_io_burst reads[$];
+      nhn_tb_io_burst writes[$];
+      int unsigned limit = IoMaxOutstanding / 2;
+      wait_init();
+      dma.hold_r = 1;
+      dma.hold_b = 1;
+      for (int k = 0; k < int'(limit) + 2; k++) begin
+        reads.push_back(io_lines(0, io_id_t'(k), line_at(460 + k, 5), 1));
+        writes.push_back(io_lines(1, io_id_t'(k), line_at(460 + k, 6), 1));
+      end
+      wait_cycles(1500);
+      if (dma.reads_open != limit || dma.writes_open != limit) begin
+        fail($sformatf(
+             "with R and B held, %0d reads and %0d writes taken, expected %0d each",
+             dma.reads_open,
+             dma.writes_open,
+             limit
+             ));
+      end
+      dma.hold_b = 0;
+      foreach (writes[k]) io_wait(writes[k], 8000);
+      if (dma.reads_open != limit) fail("reads taken beyond the limit while writes completed");
+      dma.hold_r = 0;
+      foreach (reads[k]) io_wait(reads[k], 8000);
+      io_finish();
+    endtask
+
     // second review case 2: reads hold every slot while a write waits for its data
     task test_s2_io_write_slot();
       nhn_tb_io_burst reads[$];
@@ -862,6 +891,7 @@ package nhn_tb_io_test_pkg;
         "io_err_mem_read": test_io_err_mem_read();
         "io_err_mem_write": test_io_err_mem_write();
         "io_bp_independence": test_io_bp_independence();
+        "io_outstanding": test_io_outstanding();
         "s2_io_write_slot": test_s2_io_write_slot();
         "s5_io_same_line": test_s5_io_same_line();
         "r3_io_read_order": test_r3_io_read_order();
