@@ -41,7 +41,8 @@ the model results document.
      - critical
      - The I/O port owns line slots for its data and merges. R toward memory never
        waits for I/O order or the DMA's RREADY.
-     - ``large/r3_io_read_order``, ``small/r3_io_read_order``, ``io_bp_independence`` in both builds
+     - ``large/r3_io_read_order``, ``small/r3_io_read_order``, and
+       ``io_bp_independence`` in both builds
    * - R4
      - An M holder's CleanShared leaves memory stale, and an O holder's ReadUnique
        overwrites its own dirty copy with memory data.
@@ -56,7 +57,10 @@ the model results document.
      - major
      - A tracker takes its write-tracking entry when it queues the write and
        completes only after that.
-     - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW backpressure, then a read of the line), ``large/r5_io_write_held``, ``small/r5_io_write_held`` (the same for an I/O write); the shared-counter atomic test is planned with the atomic unit
+     - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW
+       backpressure, then a read of the line), and ``large/r5_io_write_held``,
+       ``small/r5_io_write_held`` for an I/O write. The shared-counter atomic test is
+       planned with the atomic unit
    * - R6
      - A retried WriteBackFull loses its grant when the agent is disconnected,
        the sweep removes the agent, and a later read returns stale memory.
@@ -78,7 +82,9 @@ the model results document.
      - critical
      - An R error in a merge or atomic suppresses the write and returns the
        error, and is logged.
-     - ``large/io_err_mem_read``, ``small/io_err_mem_read`` for the I/O port; planned with the atomic unit; a read error carried in CompData is exercised by ``random_err``
+     - ``large/io_err_mem_read``, ``small/io_err_mem_read`` for the I/O port. The
+       atomic test is planned with the atomic unit. A read error carried in CompData is
+       exercised by ``random_err``
    * - R9
      - Once the SF is full every miss evicts. Two reserved eviction trackers and
        Evicts holding trackers cap the rate well below target.
