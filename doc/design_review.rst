@@ -41,8 +41,11 @@ the model results document.
      - critical
      - The I/O port owns line slots for its data and merges. R toward memory never
        waits for I/O order or the DMA's RREADY.
-     - ``large/r3_io_read_order``, ``small/r3_io_read_order``, and
-       ``io_bp_independence`` in both builds
+     - ``large/io_port/order``, ``large/io_port/copy`` and their small-build runs at
+       the port (home data returned out of order and held in slots until R order
+       allows). ``large/r3_io_read_order``, ``small/r3_io_read_order`` and
+       ``io_bp_independence`` in both builds at the top level, which need the home side
+       of the I/O operations
    * - R4
      - An M holder's CleanShared leaves memory stale, and an O holder's ReadUnique
        overwrites its own dirty copy with memory data.
@@ -126,7 +129,10 @@ the model results document.
      - critical
      - At least one slot is kept for reads and one for writes, and a write line
        enters only with all its data.
-     - ``large/s2_io_write_slot``, ``small/s2_io_write_slot``
+     - ``large/io_port/copy`` and ``small/io_port/copy`` at the port (RREADY held low
+       until every write has its B), and every ``io_port`` test checks that a write
+       line is sent only with all its beats. ``large/s2_io_write_slot`` and
+       ``small/s2_io_write_slot`` at the top level, which need the home side
    * - S3
      - A woken successor has no way pin, so its line can be evicted before it
        re-enters, repeatedly.
@@ -149,7 +155,10 @@ the model results document.
      - critical
      - The I/O port holds a line operation until older I/O operations to the same
        line complete.
-     - ``large/s5_io_same_line``, ``small/s5_io_same_line``
+     - ``large/io_port/hold`` and ``small/io_port/hold`` at the port (three lines,
+       mixed reads and writes, the home model flags a second operation to a line it
+       still holds). ``large/s5_io_same_line`` and ``small/s5_io_same_line`` at the
+       top level, which need the home side
    * - S6
      - Live evictions were not counted against the eviction reserve, so the reserve
        of 2 ran dry under an SF-full stream and misses replayed.

@@ -54,6 +54,10 @@ for the proofs only.
   atomic, flit without credit, response or data naming an idle tracker or an agent not
   snooped, unexpected CompAck, memory read and write errors). A bad request gets an
   error completion and changes no state; a bad response or data flit is dropped.
+- AXI4 I/O-coherent port (128-bit, 16 IDs, 16 read and 16 write bursts outstanding)
+  that splits INCR and WRAP bursts of any size up to 16 bytes into line operations,
+  holds their data in line slots with a reserve for each direction, keeps R and B in
+  per-ID order, and answers the bursts it does not serve with SLVERR.
 - AXI4 memory port with read-after-write and write-after-write ordering by line and a
   write-tracking table of 64 or 16 entries.
 
@@ -67,7 +71,8 @@ for the proofs only.
   and its snoops drain, and only then are its credits cleared on both sides.
 
 Not built yet: far atomics (an atomic request invalidates the other copies but is not
-answered) and the AXI4 I/O-coherent port (held idle: it accepts nothing).
+answered) and the home side of the I/O line operations (the I/O port accepts bursts and
+sends line operations to the ingress, but no tracker serves them yet).
 
 ## Documents
 
@@ -114,6 +119,21 @@ miss back-invalidates and every fill sends an Evict.
 | streaming ReadShared, SF full, rand c4 | 0.457 | 0.114 | 0.45 / 0.11 |
 | write-back streaming (no requirement) | 0.388, 64 writes in flight | 0.120, 16 in flight | |
 
+The I/O port is measured in its unit testbench against a home model, as line
+operations sent per cycle (`RESULT` lines of the `io_port/rate_*` and `io_port/bw_*`
+tests). The model returns read data and takes write data at one 256-bit beat per cycle,
+so 0.5 lines per cycle is its ceiling in each direction.
+
+| I/O port figure (no requirement) | large | small |
+|---|---|---|
+| single-beat reads, home answers at once | 0.501 | 0.403 |
+| single-beat writes, home answers at once | 0.476 | 0.454 |
+| single-beat reads and writes together | 0.885 | 0.543 |
+| full-line reads and writes (4 beats of 16 bytes) | 0.500 | 0.357 |
+| full-line reads, home answers after 120 cycles | 0.054 | 0.023 |
+| full-line writes, write done 120 cycles after the data | 0.055 | 0.023 |
+| full-line reads and writes together, 120 cycles | 0.059 | 0.029 |
+
 With the SF full the small build keeps 15.0 of its 16 trackers busy, 0.45 of them
 evicting, at 0.17 pipeline passes per cycle; the small build's SF-full figures have
 almost no margin. Of the first 30 rows of dv/mutants.tsv, 27 are killed by their named tests and run in CI
@@ -132,12 +152,16 @@ Each line names what fails or is missing and why.
   frees in the cycle the successor chains) survives every test: only a chain behind an
   eviction tracker that frees in that cycle, followed by a victim choice in the same set
   within a few cycles, can tell it apart. A directed test for it is still to be written.
-- Far atomics and the I/O-coherent port are not built. Their rules are in
+- Far atomics and the home side of the I/O line operations are not built. Their rules are in
   doc/interface.rst and their review cases (R3, R5 for atomics, R8, S2, S5) have
   planned tests only.
 - The control unit is tested by its own bench (registers, error log, connect and
   disconnect sequencing against a modelled pipeline and activity). Top-level tests of
   disconnect with the SF sweep, review cases R6, R7 and S4, are still to run.
+- The I/O port's bandwidth against the 120-cycle memory is bounded by its line slots
+  (8 or 4, each held about 130 cycles by a read) to about 0.05 lines per cycle in the
+  large build, well under the 0.25 lines per cycle of its data bus. It is not measured
+  at the top level yet.
 - Timing at 450 MHz and area are not measured: `make synth` and the place-and-route
   flow were not run to completion for this landing. Paths that look long (64-wide
   round-robin arbiters in the snoop unit, the P3 decision, grant selection in the
