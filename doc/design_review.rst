@@ -41,7 +41,11 @@ the model results document.
      - critical
      - The I/O port owns line slots for its data and merges. R toward memory never
        waits for I/O order or the DMA's RREADY.
-     - at the port: ``large/io_port/order``, ``large/io_port/copy`` and their small-build runs (home data returned out of order and held in slots until R order allows); the top-level test waits for the home side of the I/O operations
+     - ``large/io_port/order``, ``large/io_port/copy`` and their small-build runs at
+       the port (home data returned out of order and held in slots until R order
+       allows). ``large/r3_io_read_order``, ``small/r3_io_read_order`` and
+       ``io_bp_independence`` in both builds at the top level, which need the home side
+       of the I/O operations
    * - R4
      - An M holder's CleanShared leaves memory stale, and an O holder's ReadUnique
        overwrites its own dirty copy with memory data.
@@ -56,7 +60,10 @@ the model results document.
      - major
      - A tracker takes its write-tracking entry when it queues the write and
        completes only after that.
-     - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW backpressure, then a read of the line); the shared-counter atomic test is planned with the atomic unit
+     - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW
+       backpressure, then a read of the line), and ``large/r5_io_write_held``,
+       ``small/r5_io_write_held`` for an I/O write. The shared-counter atomic test is
+       planned with the atomic unit
    * - R6
      - A retried WriteBackFull loses its grant when the agent is disconnected,
        the sweep removes the agent, and a later read returns stale memory.
@@ -78,7 +85,9 @@ the model results document.
      - critical
      - An R error in a merge or atomic suppresses the write and returns the
        error, and is logged.
-     - planned with the atomic unit and the I/O port; a read error carried in CompData is exercised by ``random_err``
+     - ``large/io_err_mem_read``, ``small/io_err_mem_read`` for the I/O port. The
+       atomic test is planned with the atomic unit. A read error carried in CompData is
+       exercised by ``random_err``
    * - R9
      - Once the SF is full every miss evicts. Two reserved eviction trackers and
        Evicts holding trackers cap the rate well below target.
@@ -120,7 +129,10 @@ the model results document.
      - critical
      - At least one slot is kept for reads and one for writes, and a write line
        enters only with all its data.
-     - at the port: ``large/io_port/copy`` and ``small/io_port/copy`` (RREADY held low until every write has its B), and every ``io_port`` test checks that a write line is sent only with all its beats; the top-level test waits for the home side
+     - ``large/io_port/copy`` and ``small/io_port/copy`` at the port (RREADY held low
+       until every write has its B), and every ``io_port`` test checks that a write
+       line is sent only with all its beats. ``large/s2_io_write_slot`` and
+       ``small/s2_io_write_slot`` at the top level, which need the home side
    * - S3
      - A woken successor has no way pin, so its line can be evicted before it
        re-enters, repeatedly.
@@ -143,7 +155,10 @@ the model results document.
      - critical
      - The I/O port holds a line operation until older I/O operations to the same
        line complete.
-     - at the port: ``large/io_port/hold`` and ``small/io_port/hold`` (three lines, mixed reads and writes, the home model flags a second operation to a line it still holds); the top-level test waits for the home side
+     - ``large/io_port/hold`` and ``small/io_port/hold`` at the port (three lines,
+       mixed reads and writes, the home model flags a second operation to a line it
+       still holds). ``large/s5_io_same_line`` and ``small/s5_io_same_line`` at the
+       top level, which need the home side
    * - S6
      - Live evictions were not counted against the eviction reserve, so the reserve
        of 2 ran dry under an SF-full stream and misses replayed.

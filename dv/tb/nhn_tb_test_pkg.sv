@@ -249,7 +249,7 @@ package nhn_tb_test_pkg;
       end
     endfunction
 
-    function int unsigned test_cycle_limit(string name);
+    virtual function int unsigned test_cycle_limit(string name);
       if (name.len() > 5 && name.substr(0, 4) == "tput_") return 120000;
       if (name.len() >= 6 && name.substr(0, 5) == "random") return 150000;
       if (name == "wb_stream") return 60000;
@@ -507,7 +507,7 @@ package nhn_tb_test_pkg;
       wait_quiet(30000);
       wait_memory(400);
       foreach (env.model.latest[line]) begin
-        if (mem_read(line) != env.model.latest[line])
+        if (!env.model.possible(line, mem_read(line)))
           fail($sformatf("memory holds a stale value for line %h", line));
       end
       env.check_all();
@@ -2290,7 +2290,7 @@ package nhn_tb_test_pkg;
 
 `include "nhn_tb_ctl_tests.svh"
 
-    task run_test(string name);
+    virtual task run_test(string name);
       case (name)
         "smoke": test_smoke();
         "read_states": test_read_states();
