@@ -151,7 +151,9 @@ Each line names what fails or is missing and why.
 - Mutant M14 (`nhn_trackers`, the way pin a successor takes over when its predecessor
   frees in the cycle the successor chains) survives every test: only a chain behind an
   eviction tracker that frees in that cycle, followed by a victim choice in the same set
-  within a few cycles, can tell it apart. A directed test for it is still to be written.
+  within a few cycles, can tell it apart. The directed test `chain_behind_freeing_eviction`
+  builds that chain, with the eviction's snoop response swept across the successor's chain
+  cycle and a miss to the same set right behind it, and M14 survives it too (large build).
 - Far atomics and the home side of the I/O line operations are not built. Their rules are in
   doc/interface.rst and their review cases (R3, R5 for atomics, R8, S2, S5) have
   planned tests only.
