@@ -58,17 +58,29 @@ model:
 mutants:
 	@BUILD_DIR=$(BUILD_DIR) scripts/mutants_run.sh $(MUTANTS_ARGS)
 
-SYNTH_BUILD ?= large
+SYNTH_BUILDS ?= large small
 SYNTH_WORK := $(abspath $(BUILD_DIR))/synth
+SYNTH_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  NHN_ROOT=$(CURDIR) WORK_HOME=$(SYNTH_WORK)
 
-# OpenROAD flow synthesis of one build, then the snoop-filter storage counted from its macros
+# flow synthesis of each build, then area, macros and timing of its netlist at the slow corner
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
-	@$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  NHN_ROOT=$(CURDIR) NHN_BUILD=$(SYNTH_BUILD) WORK_HOME=$(SYNTH_WORK) synth
-	@python3 scripts/synth_report.py $(SYNTH_BUILD) \
-	  $(SYNTH_WORK)/results/asap7/nhn_$(SYNTH_BUILD)/base/1_synth.v \
-	  $(SYNTH_WORK)/reports/asap7/nhn_$(SYNTH_BUILD)/base/synth_stat.txt
+	@mkdir -p $(SYNTH_WORK)
+	@failed=0; \
+	for build in $(SYNTH_BUILDS); do \
+	  log=$(SYNTH_WORK)/$$build; \
+	  report=$(SYNTH_WORK)/$$build-report.txt; \
+	  rm -f $$report; \
+	  echo "synth $$build"; \
+	  $(SYNTH_FLOW) NHN_BUILD=$$build synth >$$log-synth.log 2>&1 \
+	    || { echo "FAIL synth $$build: flow synthesis, see $$log-synth.log"; failed=1; continue; }; \
+	  $(SYNTH_FLOW) NHN_BUILD=$$build NHN_TIMING_REPORT=$$report RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
+	    run >$$log-timing.log 2>&1 \
+	    || { echo "FAIL synth $$build: timing, see $$log-timing.log"; failed=1; continue; }; \
+	  python3 scripts/synth_report.py $$build rtl/cfg/$$build/nhn_cfg_pkg.sv $$report || failed=1; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "synth failed"; exit 1; fi
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -3,31 +3,92 @@ import pathlib
 import re
 import sys
 
-# tracked lines per build: the snoop filter's sets times ways
-TRACKED = {"large": 8192 * 16, "small": 2048 * 8}
-MACRO = re.compile(r"^\s*fakeram7_(\d+)x(\d+)\s+\S+\s*\(", re.M)
+SF_MACRO = re.compile(r"fakeram7_(\d+)x(\d+)$")
+SECTIONS = ("cells", "std_area", "macros", "macro_area", "buffers", "period", "wns", "tns",
+            "failing_endpoints")
+
+
+def config_value(text, name):
+    found = re.search(rf"\b{name}\s*=\s*(\d+)\s*;", text)
+    if not found:
+        sys.exit(f"FAIL synth: {name} missing from the configuration package")
+    return int(found.group(1))
+
+
+def show_path(build, label, path):
+    slack, depth, start, end, through = path
+    print(f"timing {build}: {label} slack {float(slack):.1f} ps, {depth} cells, "
+          f"from {start} to {end}, through {through}")
 
 
 def main():
-    build, netlist, stat = sys.argv[1], pathlib.Path(sys.argv[2]), pathlib.Path(sys.argv[3])
-    if not netlist.exists():
-        sys.exit(f"FAIL synth: no netlist at {netlist}")
-    bits = 0
-    macros = 0
-    for words, width in MACRO.findall(netlist.read_text()):
-        bits += int(words) * int(width)
-        macros += 1
-    if macros == 0:
-        sys.exit("FAIL synth: no snoop-filter macro in the netlist")
-    per_line = bits / TRACKED[build]
-    print(f"synth {build}: {macros} SF macros, {bits} bits")
+    build = sys.argv[1]
+    config = pathlib.Path(sys.argv[2]).read_text()
+    report_path = pathlib.Path(sys.argv[3])
+    if not report_path.exists():
+        sys.exit(f"FAIL synth {build}: no report at {report_path}")
+
+    figures = {}
+    macros = {}
+    units = []
+    paths = []
+    unit_paths = {}
+    for line in report_path.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "macro":
+            macros[words[1]] = int(words[2])
+        elif words[0] == "unit":
+            units.append((words[1], float(words[2]), int(words[3])))
+        elif words[0] == "path" and words[1].isdigit():
+            paths.append((words[1], words[2:]))
+        elif words[0] == "path":
+            unit_paths[words[1]] = words[2:]
+        else:
+            figures[words[0]] = float(words[1])
+
+    missing = [name for name in SECTIONS if name not in figures]
+    if not paths:
+        missing.append("worst paths")
+    if figures.get("failing_endpoints", 0) > 0 and not units:
+        missing.append("failing endpoints by unit")
+    if any(unit not in unit_paths for unit, _, _ in units):
+        missing.append("worst path of every failing unit")
+    if missing:
+        sys.exit(f"FAIL synth {build}: report lacks {', '.join(missing)}")
+
+    # snoop-filter storage from the macros in the netlist
+    tracked = config_value(config, "SfSets") * config_value(config, "SfWays")
+    sf_bits = 0
+    for name, count in macros.items():
+        shape = SF_MACRO.match(name)
+        if shape:
+            sf_bits += count * int(shape.group(1)) * int(shape.group(2))
+    if sf_bits == 0:
+        sys.exit(f"FAIL synth {build}: no snoop-filter macro in the netlist")
+    per_line = sf_bits / tracked
+
+    kinds = ", ".join(f"{count} {name}" for name, count in sorted(macros.items()))
+    print(f"synth {build}: {int(figures['cells'])} standard cells, "
+          f"{figures['std_area']:.1f} um^2")
+    print(f"synth {build}: {int(figures['macros'])} macros, {figures['macro_area']:.1f} um^2 "
+          f"({kinds})")
+    print(f"synth {build}: snoop filter {sf_bits} bits in macros for {tracked} tracked lines")
     print(f"TARGET {build} sf_bits_per_line_synth {per_line:.2f} 40")
-    if stat.exists():
-        area = re.search(r"Chip area for (?:top )?module.*?:\s*([\d.]+)", stat.read_text())
-        if area:
-            print(f"synth {build}: chip area {area.group(1)} um^2")
+
+    print(f"timing {build}: period {figures['period']:.0f} ps, slow corner, before placement, "
+          f"{int(figures['buffers'])} buffers added on high-fanout nets")
+    print(f"timing {build}: WNS {figures['wns']:.1f} ps, TNS {figures['tns']:.1f} ps, "
+          f"{int(figures['failing_endpoints'])} failing endpoints")
+    for unit, slack, count in sorted(units, key=lambda item: item[1]):
+        print(f"timing {build}: unit {unit} worst {slack:.1f} ps, {count} failing endpoints")
+        show_path(build, f"into {unit}", unit_paths.get(unit))
+    for label, path in paths:
+        show_path(build, f"path {label}", path)
+
     if per_line > 40:
-        sys.exit("FAIL synth: snoop-filter storage above 40 bits per tracked line")
+        sys.exit(f"FAIL synth {build}: snoop-filter storage above 40 bits per tracked line")
 
 
 if __name__ == "__main__":

@@ -14,6 +14,8 @@ export SDC_FILE = $(NHN_ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# each unit is mapped on its own, because one ABC run over the flat large build does not finish
+export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
 # snoop-filter ways and data-buffer columns map to the platform's macros
