@@ -61,7 +61,7 @@ mutants:
 SYNTH_BUILDS ?= large small
 SYNTH_WORK := $(abspath $(BUILD_DIR))/synth
 SYNTH_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  NHN_ROOT=$(CURDIR) WORK_HOME=$(SYNTH_WORK)
+  NHN_ROOT=$(CURDIR) WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(JOBS)
 
 # flow synthesis of each build, then area, macros and timing of its netlist at the slow corner
 synth:

@@ -8,7 +8,8 @@ set out [open $report_file w]
 # a pin name is the kept hierarchy, then the cell with its flattened path, then the pin
 proc unit_of { name } {
   if { [string first "/" $name] < 0 } {
-    return "top"
+    regsub {\[[0-9]+\]$} $name "" port
+    return "port:$port"
   }
   set units [list]
   foreach part [lrange [split [file dirname $name] "/."] 0 end-1] {
