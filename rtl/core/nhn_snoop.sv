@@ -56,6 +56,7 @@ module nhn_snoop
   snp_req_t                      in_req;
   agent_mask_t                   in_targets;
   agent_mask_t                   in_fwd;
+  agent_mask_t                   p4_targets;
   trk_mask_t                     in_take;
 
   // issue per agent
@@ -84,6 +85,7 @@ module nhn_snoop
   assign in_req = p4_snp_valid_i ? p4_snp_i : trk_snp_i;
   assign in_targets = in_req.targets & connected_i;
   assign in_fwd = in_req.fwd & in_targets;
+  assign p4_targets = p4_snp_i.targets & connected_i;
 
   for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_take
     assign in_take[trk_idx] = in_valid && (in_req.trk == trk_t'(trk_idx));
@@ -96,16 +98,18 @@ module nhn_snoop
       assign fwd_column[agent_idx][trk_idx] = fwd_q[trk_idx][agent_idx];
     end
 
-    assign bypass_valid[agent_idx] = in_valid && in_targets[agent_idx];
+    // Only the P4 snoop goes straight to the port. A deferred snoop from the trackers is stored
+    // and leaves a cycle later, because its arbitration cone is too long to reach the port.
+    assign bypass_valid[agent_idx] = p4_snp_valid_i && p4_targets[agent_idx];
 
     always_comb begin
       bypass_flit[agent_idx] = '0;
-      bypass_flit[agent_idx].opcode = in_req.op;
-      bypass_flit[agent_idx].fwd = in_fwd[agent_idx];
-      bypass_flit[agent_idx].line = in_req.line;
-      bypass_flit[agent_idx].trk = in_req.trk;
-      bypass_flit[agent_idx].fwd_agent = in_req.fwd_agent;
-      bypass_flit[agent_idx].fwd_txn_id = in_req.fwd_txn_id;
+      bypass_flit[agent_idx].opcode = p4_snp_i.op;
+      bypass_flit[agent_idx].fwd = p4_snp_i.fwd[agent_idx] && p4_targets[agent_idx];
+      bypass_flit[agent_idx].line = p4_snp_i.line;
+      bypass_flit[agent_idx].trk = p4_snp_i.trk;
+      bypass_flit[agent_idx].fwd_agent = p4_snp_i.fwd_agent;
+      bypass_flit[agent_idx].fwd_txn_id = p4_snp_i.fwd_txn_id;
     end
 
     nhn_snp_port u_port (

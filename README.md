@@ -93,7 +93,7 @@ sends line operations to the ingress, but no tracker serves them yet).
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutation table in dv/mutants.tsv |
 | `make model` | the rumur protocol and pipeline models (not part of CI) |
-| `make synth` | OpenROAD flow synthesis of the large build (`SYNTH_BUILD=small` for the other) on ASAP7, with the SF storage counted from the netlist's macros (not part of CI) |
+| `make synth` | OpenROAD flow synthesis of both builds on ASAP7 (`SYNTH_BUILDS=small` for one), then area, macros, SF bits per tracked line counted from the netlist's macros, and setup timing at 450 MHz (not part of CI) |
 
 The test command is `make test`; `.ci/run` runs lint, elab, the CI mutants and test.
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, rumur 2025.02 (`make model` only, `apt-get install rumur`), and the OpenROAD flow scripts for `make synth`.
@@ -144,6 +144,62 @@ first passed, and every one is killed by those tests and runs in CI. `make model
 models (results in doc/models.rst). `make lint` and `make elab` pass on the large, small
 and formal builds and the two shipped builds respectively.
 
+### Synthesis and timing
+
+`make synth` runs the stock flow's synthesis with syn/config.mk and maps each unit on
+its own (`SYNTH_HIERARCHICAL`). Mapped flat, the large build did not finish, because
+the flow's final ABC mapping with its speed script runs over the whole flattened
+netlist, and `SYNTH_ARGS = -noabc` removes only the ABC call inside Yosys `synth`, not
+that one. Mapped by unit, the large build takes about 55 minutes and the small build
+about 7 on a loaded 8-core machine. The netlist is then loaded into OpenROAD, its
+high-fanout nets get buffer trees from `repair_design -pre_placement`, and setup is
+timed at the slow corner (WC) against syn/constraints.sdc with no wire parasitics.
+The reset input is not timed before placement. The target prints the worst path into
+every failing unit and fails if a report section is missing.
+
+| figure (`make synth`) | large | small | requirement |
+|---|---|---|---|
+| standard cells | 667,816 | 180,713 | |
+| standard-cell area | 77,658 um^2 | 23,753 um^2 | |
+| macros | 64 fakeram7_2048x39, 6 fakeregfile_32x46 | 8 fakeram7_2048x39 | |
+| macro area | 217,380 um^2 | 27,096 um^2 | |
+| SF bits per tracked line (netlist macros) | 39.00 | 39.00 | at most 40 |
+| buffers added on high-fanout nets | 50,283 | 14,749 | |
+| worst negative slack at 2,222 ps | -2,324 ps | -1,773 ps | 0 |
+| total negative slack | -8,818,901 ps | -1,044,681 ps | 0 |
+| failing endpoints | 17,793 | 867 | 0 |
+
+The large build was measured on the design before the I/O port, the atomic unit, the
+control unit and the split of the ingress admission into nhn_ingress_grant, because a
+run of it takes about 75 minutes. The small build was measured with every unit. Its
+worst path starts at the REQ input, because a flit arriving in the cycle is offered at
+once. The I/O port and the control unit meet timing there.
+
+Failing paths by unit, worst slack first (large build, then the small build where it
+fails too). Every one starts at a tracker state flop or at the REQ input.
+
+| endpoint unit | large | small | logic on the worst path |
+|---|---|---|---|
+| ingress admission and class arbiters | -2,324 ps | -1,773 ps | tracker counts, admission compares, class choice, round robin, slot mux |
+| RetryAck and CreditGrant queues in nhn_rsp_out | -2,063 ps | -1,301 ps | the ingress cone above, then the response queue write |
+| AXI AR valid output | -793 ps | -360 ps | tracker AR arbiter, read-after-write check against write tracking |
+| memory port wait entries | -367 ps | | as the AR output |
+| DAT_OUT flit registers in nhn_data_path | -344 ps | | tracker data request, data path selection |
+| tracker re-entry requests | -296 ps | | tracker re-entry arbiter, pipeline ready, back into the entries |
+| SNP flit and valid outputs | -192 ps | | tracker snoop arbiter, snoop unit bypass to the port |
+| write tracking successor links | -181 ps | | tracker write arbiter, write tracking compare |
+
+The request pipeline with the P3 decision and the snoop unit's 64-wide arbiters meet
+timing in both builds. The SNP output path has since been cut: a deferred snoop from
+the trackers is stored and issued from the snoop unit's own state a cycle later, and
+only the P4 snoop goes straight to the port. This was not yet re-timed.
+
+Both builds are far past 40,000 cells, and single units of the large build are too
+(the snoop unit with its ports, the trackers), so `make pnr` will run at reduced sizes:
+the top level with a reduced configuration package, from the same syn/config.mk and
+syn/constraints.sdc. The full-size design is covered by `make synth` only. The layout
+has not been run.
+
 ## Known issues
 
 Each line names what fails or is missing and why.
@@ -162,10 +218,12 @@ Each line names what fails or is missing and why.
   (8 or 4, each held about 130 cycles by a read) to about 0.05 lines per cycle in the
   large build, well under the 0.25 lines per cycle of its data bus. It is not measured
   at the top level yet.
-- Timing at 450 MHz and area are not measured: `make synth` and the place-and-route
-  flow were not run to completion for this landing. Paths that look long (64-wide
-  round-robin arbiters in the snoop unit, the P3 decision, grant selection in the
-  ingress) are unverified.
+- Setup timing at 450 MHz fails before placement in both builds (table above): the
+  ingress admission by -2,324 ps (large), the response queues it feeds, the AXI AR
+  output, the memory port, the data path and the tracker re-entry by up to -793 ps.
+  A fix is proposed for each path and none is made yet. The SNP output fix is not
+  re-timed, and the large build was not synthesized after the I/O port, atomic and
+  control units were added.
 - The SymbiYosys proofs, coverage collection and the gate-level check are not written
   yet; CI runs lint, test, elab and the mutants.
 - `.ci/run` took 18 minutes on an 8-core machine (four jobs), 16 of them building and
