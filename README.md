@@ -100,7 +100,7 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, rumur 2025.02 (`ma
 
 ## Measured results
 
-Every figure below is printed by `make test` as a `TARGET` or `RESULT` line and was
+Every figure in the first table below is printed by `make test` as a `TARGET` or `RESULT` line and was
 measured with the fixed-latency memory (first R beat 120 cycles after AR, no
 backpressure). Streaming figures are lines per cycle over a 3,000-cycle window,
 with all agents in class 0 (c1) or spread over four classes (c4), sequential (seq) or
