@@ -127,6 +127,11 @@ package nhn_tb_pkg;
     return op inside {SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_MAKE_INVALID};
   endfunction
 
+  typedef class nhn_tb_atomic_ref;
+  nhn_tb_atomic_ref atomic_ref;
+  typedef class nhn_tb_retry_stats;
+  nhn_tb_retry_stats retry_stats;
+
   // the latest value of every line
   class nhn_tb_ref;
     line_data_t latest[line_t];
@@ -136,16 +141,19 @@ package nhn_tb_pkg;
     endfunction
 
     function void store(line_t line, line_data_t data);
+      if (atomic_ref != null) atomic_ref.note(line);
       latest[line] = data;
     endfunction
 
     // a dropped dirty copy leaves memory as the value
     function void forget(line_t line);
+      if (atomic_ref != null) atomic_ref.note(line);
       if (latest.exists(line)) latest.delete(line);
     endfunction
 
     function void clear();
       latest.delete();
+      if (atomic_ref != null) atomic_ref.clear();
     endfunction
   endclass
 
@@ -174,6 +182,11 @@ package nhn_tb_pkg;
     longint unsigned send_cycle;
     longint unsigned send_at;
     longint unsigned done_cycle;
+    logic [LineOffW-1:0] offset;
+    logic [63:0] operand;
+    logic [63:0] compare;
+    logic [63:0] old_value;
+    bit operand_sent;
   endclass
 
   typedef struct {
@@ -431,7 +444,7 @@ package nhn_tb_pkg;
         REQ_CLEAN_SHARED: return st inside {CS_I, CS_S, CS_E};
         REQ_CLEAN_INVALID: return st == CS_I;
         REQ_MAKE_INVALID: return st == CS_I;
-        default: return 0;
+        default: return is_atomic(op) && st == CS_I;
       endcase
     endfunction
 
@@ -706,6 +719,10 @@ package nhn_tb_pkg;
           retry_q.push_back(txn);
         end
         RSPO_COMP_DBID: begin
+          if (is_atomic(txn.op)) begin
+            atomic_operand(txn, flit.trk);
+            return;
+          end
           if (!(txn.op inside {REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL})) begin
             fail($sformatf("%s: CompDBIDResp for opcode %0d", name(), txn.op));
             return;
@@ -797,6 +814,10 @@ package nhn_tb_pkg;
         return;
       end
       txn = by_id[flit.txn_id];
+      if (!txn.bad && is_atomic(txn.op)) begin
+        atomic_data(txn, flit);
+        return;
+      end
       if (txn.bad || !(txn.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})) begin
         fail($sformatf("%s: CompData for opcode %0d", name(), txn.op));
         return;
@@ -853,6 +874,9 @@ package nhn_tb_pkg;
     endfunction
 
     nhn_tb_env owner;
+
+    extern function void atomic_operand(nhn_tb_txn txn, trk_t trk);
+    extern function void atomic_data(nhn_tb_txn txn, dato_flit_t flit);
 
     // one cycle: take the flits of the cycle that ended, then drive the next one
     function void step(bit req_credit, bit snp_valid, snp_flit_t snp, bit rspi_credit,
@@ -1040,7 +1064,7 @@ package nhn_tb_pkg;
             req_credits--;
             req_valid = 1;
             req_flit.opcode = txn.op;
-            req_flit.addr = {txn.line, LineOffW'(0)};
+            req_flit.addr = {txn.line, txn.offset};
             req_flit.txn_id = txn.id;
             req_flit.qos = txn.qos;
             req_flit.granted = txn.granted;
@@ -1140,6 +1164,8 @@ package nhn_tb_pkg;
 
     function new();
       model = new();
+      atomic_ref = new(model);
+      retry_stats = new();
       foreach (agents[a]) begin
         agents[a] = new(a, model);
         agents[a].owner = this;
@@ -1242,5 +1268,8 @@ package nhn_tb_pkg;
       return 1;
     endfunction
   endclass
+
+  `include "nhn_tb_atomic.svh"
+  `include "nhn_tb_retry.svh"
 
 endpackage

@@ -80,6 +80,7 @@ package nhn_tb_test_pkg;
       local_only = 0;
       case (st)
         CS_I: begin
+          if (atomic_pct > 0 && chance(atomic_pct)) return REQ_ATOMIC_ADD;
           if (roll < 45) return REQ_READ_SHARED;
           if (roll < 75) return REQ_READ_UNIQUE;
           if (roll < 80) return REQ_MAKE_UNIQUE;
@@ -144,7 +145,8 @@ package nhn_tb_test_pkg;
           if (op == REQ_READ_SHARED) void'(agent.store(line));
           else void'(agent.drop(line));
         end else begin
-          void'(agent.request(op, line, class_t'($urandom % NumClasses)));
+          nhn_tb_txn txn = agent.request(op, line, class_t'($urandom % NumClasses));
+          if (is_atomic(op)) random_operands(txn);
         end
       end
     endfunction
@@ -2285,7 +2287,11 @@ package nhn_tb_test_pkg;
       expect_no_report("traffic after an R error");
     endtask
 
+    `include "nhn_tb_atomic_tests.svh"
+    `include "nhn_tb_retry_tests.svh"
+
     task run_test(string name);
+      bit found;
       case (name)
         "smoke": test_smoke();
         "read_states": test_read_states();
@@ -2325,7 +2331,10 @@ package nhn_tb_test_pkg;
         "err_mem_write": test_err_mem_write();
         "err_mem_read": test_err_mem_read();
         default: begin
-          if (name.len() > 5 && name.substr(0, 4) == "tput_") test_tput(name);
+          run_atomic_test(name, found);
+          if (!found) run_retry_test(name, found);
+          if (found);
+          else if (name.len() > 5 && name.substr(0, 4) == "tput_") test_tput(name);
           else fail($sformatf("unknown test %s", name));
         end
       endcase

@@ -217,6 +217,29 @@ module nhn_tb_top;
       .rlast_o  (rlast)
   );
 
+  nhn_tb_write_monitor u_write_monitor (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awvalid_i(awvalid),
+      .awready_i(awready),
+      .awaddr_i (awaddr),
+      .wvalid_i (wvalid),
+      .wready_i (wready),
+      .wdata_i  (wdata)
+  );
+
+  // free trackers peeked inside the home, as for the occupancy figures
+  nhn_tb_retry_monitor u_retry_monitor (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .cycle_i     (cycle),
+      .req_valid_i (req_valid),
+      .req_flit_i  (req_flit),
+      .rspo_valid_i(rspo_valid),
+      .rspo_flit_i (rspo_flit),
+      .trk_free_i  (int'(u_dut.trk_free_count))
+  );
+
   // error reports are peeked inside the home, because the register unit is not built yet
   // occupancy sampled white-box from the top's internal counts
   always @(posedge clk) begin
