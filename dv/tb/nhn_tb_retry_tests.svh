@@ -130,6 +130,24 @@ task watch_owed(int unsigned cycles, string what);
     fail($sformatf("%s: a grant owed for %0d cycles, bound %0d", what, oldest, limit));
 endtask
 
+// A granted request finds its tracker held for it, or freeing within one hold time, and
+// then takes one hold time to complete.
+function void expect_resend_latency(string what);
+  longint unsigned worst = 0;
+  int unsigned resent = 0;
+  foreach (flood_txns[k]) begin
+    nhn_tb_txn txn = flood_txns[k];
+    if (!txn.retried || !txn.done) continue;
+    resent++;
+    if (txn.done_cycle - txn.send_cycle > worst) worst = txn.done_cycle - txn.send_cycle;
+  end
+  $display("RESULT %s: %0d granted resends, longest resend to completion %0d cycles", what, resent,
+           worst);
+  if (worst > 2 * tracker_hold())
+    fail($sformatf("%s: a granted request took %0d cycles to complete, bound %0d", what, worst,
+                   2 * tracker_hold()));
+endfunction
+
 task retry_setup(string name);
   program_retry(retry_settings(name));
   mem_fixed = 1;
@@ -151,6 +169,7 @@ task test_retry_fair(string name);
   flood_stop();
   report_waits("mixed classes");
   expect_waits("mixed classes", every);
+  expect_resend_latency("mixed classes");
   foreach (done[c]) done[c] = 0;
   foreach (flood_txns[k]) if (flood_txns[k].done) done[flood_txns[k].qos]++;
   foreach (done[c]) if (done[c] == 0) fail($sformatf("class %0d completed nothing", c));
@@ -193,6 +212,7 @@ task test_retry_starve(string name);
   flood_stop();
   report_waits("class 0 under a class 3 flood");
   expect_waits("class 0 under a class 3 flood", low_only);
+  expect_resend_latency("class 0 under a class 3 flood");
 
   // With a reservation, class 3 cannot take the tracker that frees next while class 0 is
   // owed a grant. Two grants are allowed past, for those decided before the RetryAck.
