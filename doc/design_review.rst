@@ -56,7 +56,7 @@ the model results document.
      - major
      - A tracker takes its write-tracking entry when it queues the write and
        completes only after that.
-     - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW backpressure, then a read of the line), ``large/atomic_counter``, ``small/atomic_counter`` (every agent adds to one counter while AW is held)
+     - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW backpressure, then a read of the line), ``large/atomic_counter_held``, ``small/atomic_counter_held`` (every agent adds to one counter while AW is held)
    * - R6
      - A retried WriteBackFull loses its grant when the agent is disconnected,
        the sweep removes the agent, and a later read returns stale memory.

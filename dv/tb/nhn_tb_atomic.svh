@@ -1,10 +1,5 @@
 typedef logic [63:0] word_t;
 
-function automatic bit is_atomic(req_op_e op);
-  return op inside {REQ_ATOMIC_ADD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE, REQ_ATOMIC_SMAX,
-                    REQ_ATOMIC_SMIN, REQ_ATOMIC_UMAX, REQ_ATOMIC_UMIN};
-endfunction
-
 // the word an atomic leaves behind
 function automatic word_t atomic_result(req_op_e op, word_t old, word_t operand, word_t compare);
   case (op)

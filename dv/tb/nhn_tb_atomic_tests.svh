@@ -220,7 +220,7 @@ atomic_case_t atomic_cases[] = '{
 
 // every operation at its boundaries: a swap sets the old word, the operation runs, a swap
 // reads the result back
-task test_atomic_ops();
+task test_atomic_edges();
   nhn_tb_txn txn;
   line_t line = line_at(64, 9);
   int agent_count = (NumAgents > 4) ? 4 : NumAgents;
@@ -337,7 +337,7 @@ endtask
 
 // every agent adds to one counter while the memory holds AW, so each atomic must read the
 // line after the previous one's write (design review R5)
-task test_atomic_counter();
+task test_atomic_counter_held();
   nhn_tb_txn txns[$];
   line_t line = line_at(90, 2);
   int word = 3;
@@ -450,10 +450,10 @@ task run_atomic_test(string name, output bit found);
   found = 1;
   case (name)
     "atomic_dirty_owner": test_atomic_dirty_owner();
-    "atomic_ops": test_atomic_ops();
+    "atomic_edges": test_atomic_edges();
     "atomic_states": test_atomic_states();
     "atomic_in_flight": test_atomic_in_flight();
-    "atomic_counter": test_atomic_counter();
+    "atomic_counter_held": test_atomic_counter_held();
     "atomic_mem_error": test_atomic_mem_error();
     "atomic_misaligned": test_atomic_misaligned();
     "random_atomic", "random_atomic_bp", "random_atomic_err", "random_atomic_reset": begin
