@@ -187,6 +187,7 @@ package nhn_tb_pkg;
     logic [63:0] compare;
     logic [63:0] old_value;
     bit operand_sent;
+    longint unsigned retry_cycle;
   endclass
 
   typedef struct {
@@ -715,6 +716,7 @@ package nhn_tb_pkg;
             fail($sformatf("%s: granted request retried (line %h)", name(), txn.line));
           if (flit.qos != txn.qos) fail($sformatf("%s: RetryAck carries the wrong class", name()));
           txn.retried = 1;
+          txn.retry_cycle = now;
           txn.sent = 0;
           retry_q.push_back(txn);
         end

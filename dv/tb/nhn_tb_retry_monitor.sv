@@ -23,7 +23,8 @@ module nhn_tb_retry_monitor
           retry_stats.retry(a, rspo_flit_i[a].qos, cycle_i);
         if (rspo_valid_i[a] && rspo_flit_i[a].opcode == RSPO_CREDIT_GRANT)
           retry_stats.grant(a, rspo_flit_i[a].qos, cycle_i);
-        if (req_valid_i[a] && req_flit_i[a].granted) retry_stats.resend(a, req_flit_i[a].qos);
+        if (req_valid_i[a] && req_flit_i[a].granted)
+          retry_stats.resend(a, req_flit_i[a].qos, cycle_i);
       end
     end
   end

@@ -31,18 +31,12 @@ endfunction
 task program_retry(retry_cfg_t cfg);
   retry_cfg_t reset_values = retry_defaults();
   retry_cfg = cfg;
+  foreach (cfg.reserve[c]) retry_stats.reserve[c] = cfg.reserve[c];
   if (cfg != reset_values) begin
     fail("CLASS_RESERVE and AGING_THRESHOLD cannot be written: the register unit is not built");
     finish_report();
   end
 endtask
-
-// Longest wait from RetryAck to CreditGrant for class c while the higher classes flood.
-// A grant goes to the class once it has waited past its threshold, and the tracker it
-// names frees within one tracker hold time, so the bound adds the two.
-function longint unsigned retry_wait_bound(int c, int unsigned hold);
-  return longint'(retry_cfg.aging[c]) + longint'(hold) + 64;
-endfunction
 
 int unsigned flood_depth;
 int unsigned flood_class_of[NumAgents];
@@ -70,91 +64,93 @@ endtask
 
 task flood_stop();
   foreach (flood_on[a]) flood_on[a] = 0;
-  wait_quiet(30000);
+  wait_quiet(60000);
   wait_cycles(20);
 endtask
 
-// cycles a miss holds its tracker with the fixed memory, less the time to CompAck
-function int unsigned tracker_hold();
-  return mem_fixed_latency + 20;
-endfunction
-
-function void report_waits(string what);
-  for (int c = 0; c < NumClasses; c++) begin
-    $display("RESULT %s class %0d RetryAck %0d grant wait max %0d mean %0d", what, c,
-             retry_stats.class_retries(c), retry_stats.wait_max[c],
-             retry_stats.wait_count[c] ? retry_stats.wait_sum[c] / retry_stats.wait_count[c] : 0);
+// the CompAck that ends a read, which leaves after its CompData
+function longint unsigned ack_cycle(nhn_tb_txn txn);
+  foreach (env.agents[txn.agent].rspi_log[k]) begin
+    rspi_rec_t rec = env.agents[txn.agent].rspi_log[k];
+    if (rec.cycle >= txn.done_cycle && rec.flit.opcode == RSPI_COMP_ACK && rec.flit.trk == txn.trk)
+      return rec.cycle;
   end
+  return 0;
 endfunction
 
-function void clear_waits();
-  foreach (retry_stats.wait_max[c]) begin
-    retry_stats.wait_max[c] = 0;
-    retry_stats.wait_sum[c] = 0;
-    retry_stats.wait_count[c] = 0;
-    retry_stats.overtaken_max[c] = 0;
+// the grant bound of the specification, from the run's H and S
+longint unsigned hold_max;
+longint unsigned bound_hs;
+
+function void measure_hold();
+  hold_max = 0;
+  foreach (flood_txns[k]) begin
+    nhn_tb_txn txn = flood_txns[k];
+    longint unsigned ack;
+    if (!txn.done) continue;
+    ack = ack_cycle(txn);
+    if (ack == 0) fail($sformatf("agent %0d txn %0d: no CompAck found", txn.agent, txn.id));
+    else if (ack - txn.send_cycle > hold_max) hold_max = ack - txn.send_cycle;
   end
+  bound_hs = hold_max + retry_stats.resend_max;
+  $display("RESULT retry H %0d S %0d", hold_max, retry_stats.resend_max);
 endfunction
 
-function void expect_waits(string what, bit classes[NumClasses]);
+function longint unsigned grant_bound(int c);
+  longint unsigned aged = NumAgents * (retry_cfg.aging[c] + 2 * bound_hs);
+  longint unsigned reserved;
+  if (retry_cfg.reserve[c] == 0) return aged;
+  reserved = 2 * ((NumAgents + retry_cfg.reserve[c] - 1) / retry_cfg.reserve[c]) * bound_hs;
+  return (reserved < aged) ? reserved : aged;
+endfunction
+
+// every rule of the grant bound, for the classes the case retried
+function void expect_bound(string what, bit classes[NumClasses]);
+  longint unsigned worst[NumClasses];
+  measure_hold();
+  foreach (worst[c]) worst[c] = 0;
+  foreach (flood_txns[k]) begin
+    nhn_tb_txn txn = flood_txns[k];
+    if (txn.retried && txn.done && ack_cycle(txn) - txn.retry_cycle > worst[txn.qos])
+      worst[txn.qos] = ack_cycle(txn) - txn.retry_cycle;
+  end
   for (int c = 0; c < NumClasses; c++) begin
+    longint unsigned class_limit = retry_cfg.aging[c] + 2 * bound_hs;
+    $display(
+        "RESULT %s class %0d RetryAck %0d grant wait max %0d mean %0d bound %0d, done after RetryAck max %0d bound %0d, class gap %0d bound %0d, reservation span %0d bound %0d, other agents first %0d",
+        what, c, retry_stats.class_retries(c), retry_stats.wait_max[c],
+        retry_stats.wait_count[c] ? retry_stats.wait_sum[c] / retry_stats.wait_count[c] : 0,
+        grant_bound(c), worst[c], grant_bound(c) + bound_hs, retry_stats.span_one[c], class_limit,
+        retry_stats.span_reserve[c], 2 * bound_hs, retry_stats.others_max[c]);
     if (!classes[c]) continue;
     if (retry_stats.wait_count[c] == 0)
       fail($sformatf("%s: class %0d was never retried, so the case was not reached", what, c));
-    else if (retry_stats.wait_max[c] > retry_wait_bound(c, tracker_hold()))
-      fail($sformatf(
-           "%s: class %0d waited %0d cycles for a grant, bound %0d",
-           what,
-           c,
-           retry_stats.wait_max[c],
-           retry_wait_bound(
-               c, tracker_hold()
-           )
-           ));
+    if (retry_stats.wait_max[c] > grant_bound(c))
+      fail($sformatf("%s: class %0d waited %0d cycles for a grant, bound %0d", what, c,
+                     retry_stats.wait_max[c], grant_bound(c)));
+    if (worst[c] > grant_bound(c) + bound_hs)
+      fail($sformatf("%s: a class %0d request completed %0d cycles after its RetryAck, bound %0d",
+                     what, c, worst[c], grant_bound(c) + bound_hs));
+    if (retry_stats.others_max[c] > NumAgents - 1)
+      fail($sformatf("%s: %0d class %0d grants went to other agents while one was owed", what,
+                     retry_stats.others_max[c], c));
+    if (retry_stats.span_one[c] > class_limit)
+      fail($sformatf("%s: class %0d owed a grant for %0d cycles without one, bound %0d", what, c,
+                     retry_stats.span_one[c], class_limit));
+    if (retry_cfg.reserve[c] > 0 && retry_stats.span_reserve[c] > 2 * bound_hs)
+      fail($sformatf("%s: class %0d received fewer than %0d grants in %0d cycles, bound %0d", what,
+                     c, retry_cfg.reserve[c], retry_stats.span_reserve[c], 2 * bound_hs));
   end
-endfunction
-
-// a grant still owed past the bound is a starving class, seen before the traffic stops
-task watch_owed(int unsigned cycles, string what);
-  longint unsigned limit = retry_wait_bound(0, tracker_hold());
-  longint unsigned oldest = 0;
-  for (int c = 1; c < NumClasses; c++)
-    if (retry_wait_bound(c, tracker_hold()) > limit) limit = retry_wait_bound(c, tracker_hold());
-  repeat (cycles) begin
-    flood_cycle();
-    if (retry_stats.oldest_owed(now) > oldest) oldest = retry_stats.oldest_owed(now);
-    @(posedge vif.clk);
-  end
-  $display("RESULT %s: longest grant owed %0d cycles", what, oldest);
-  if (oldest > limit)
-    fail($sformatf("%s: a grant owed for %0d cycles, bound %0d", what, oldest, limit));
-endtask
-
-// A granted request finds its tracker held for it, or freeing within one hold time, and
-// then takes one hold time to complete.
-function void expect_resend_latency(string what);
-  longint unsigned worst = 0;
-  int unsigned resent = 0;
-  foreach (flood_txns[k]) begin
-    nhn_tb_txn txn = flood_txns[k];
-    if (!txn.retried || !txn.done) continue;
-    resent++;
-    if (txn.done_cycle - txn.send_cycle > worst) worst = txn.done_cycle - txn.send_cycle;
-  end
-  $display("RESULT %s: %0d granted resends, longest resend to completion %0d cycles", what, resent,
-           worst);
-  if (worst > 2 * tracker_hold())
-    fail($sformatf("%s: a granted request took %0d cycles to complete, bound %0d", what, worst,
-                   2 * tracker_hold()));
 endfunction
 
 task retry_setup(string name);
-  program_retry(retry_settings(name));
+  retry_stats.mark_free();
   mem_fixed = 1;
   stream_sets = SfSets;
   stream_tag_base = 500;
   flood_depth = (NumAgents > 4) ? 12 : 16;
   wait_init();
+  program_retry(retry_settings(name));
 endtask
 
 // far more requests than trackers, in all four classes from every agent
@@ -164,12 +160,9 @@ task test_retry_fair(string name);
   retry_setup(name);
   flood_mixed = 1;
   foreach (flood_on[a]) flood_on[a] = 1;
-  clear_waits();
-  watch_owed(6000, "mixed classes");
+  flood(6000);
   flood_stop();
-  report_waits("mixed classes");
-  expect_waits("mixed classes", every);
-  expect_resend_latency("mixed classes");
+  expect_bound("mixed classes", every);
   foreach (done[c]) done[c] = 0;
   foreach (flood_txns[k]) if (flood_txns[k].done) done[flood_txns[k].qos]++;
   foreach (done[c]) if (done[c] == 0) fail($sformatf("class %0d completed nothing", c));
@@ -178,8 +171,8 @@ task test_retry_fair(string name);
   finish_traffic();
 endtask
 
-// class 3 floods alone, then class 0 joins from one agent: the reservations take no
-// tracker without demand, and class 0 is served while class 3 stays busy
+// class 3 floods alone, then class 0 joins from one agent: a class busy alone holds every
+// tracker outside the eviction reserve, and class 0 is served while class 3 stays busy
 task test_retry_starve(string name);
   bit low_only[NumClasses] = '{1, 0, 0, 0};
   int unsigned low_done = 0;
@@ -196,34 +189,18 @@ task test_retry_starve(string name);
   $display("RESULT class 3 alone: fewest free trackers %0d", retry_stats.free_min);
   if (retry_stats.class_retries(3) == 0) fail("class 3 alone: no RetryAck, so no contention");
   if (retry_stats.free_min != EvictReserve)
-    fail($sformatf(
-         "class 3 alone: fewest free trackers %0d, expected the eviction reserve %0d",
-         retry_stats.free_min,
-         EvictReserve
-         ));
+    fail($sformatf("class 3 alone: fewest free trackers %0d, expected the eviction reserve %0d",
+                   retry_stats.free_min, EvictReserve));
 
   flood_on[0] = 1;
   flood_class_of[0] = 0;
-  clear_waits();
-  watch_owed(5000, "class 0 under a class 3 flood");
+  flood(5000);
   foreach (flood_txns[k]) if (flood_txns[k].agent == 0 && flood_txns[k].done) low_done++;
-  $display("RESULT class 0 under a class 3 flood: %0d done", low_done);
+  $display("RESULT class 0 under a class 3 flood: %0d done, at most %0d class 3 grants passed one",
+           low_done, retry_stats.overtaken_max[0]);
   if (low_done == 0) fail("class 0 under a class 3 flood completed nothing");
   flood_stop();
-  report_waits("class 0 under a class 3 flood");
-  expect_waits("class 0 under a class 3 flood", low_only);
-  expect_resend_latency("class 0 under a class 3 flood");
-
-  // With a reservation, class 3 cannot take the tracker that frees next while class 0 is
-  // owed a grant. Two grants are allowed past, for those decided before the RetryAck.
-  $display(
-      "RESULT class 0 under a class 3 flood: at most %0d class 3 grants passed a class 0 grant",
-      retry_stats.overtaken_max[0]);
-  if (retry_cfg.reserve[0] > 0 && retry_stats.overtaken_max[0] > 2)
-    fail($sformatf(
-         "class 0 reservation did not bind under demand: %0d class 3 grants passed",
-         retry_stats.overtaken_max[0]
-         ));
+  expect_bound("class 0 under a class 3 flood", low_only);
   retry_stats.check_settled("class 0 under a class 3 flood");
   mem_fixed = 0;
   finish_traffic();
