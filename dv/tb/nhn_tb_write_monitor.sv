@@ -15,6 +15,8 @@ module nhn_tb_write_monitor
 
   line_t                aw_lines[$];
   logic  [AxiDataW-1:0] w_beats [$];
+  line_t                line;
+  line_data_t           data;
 
   // AXI4 W follows AW order, so each pair of beats belongs to the oldest open AW
   always @(posedge clk_i or negedge rst_ni) begin
@@ -25,8 +27,8 @@ module nhn_tb_write_monitor
       if (awvalid_i && awready_i) aw_lines.push_back(addr_line(awaddr_i));
       if (wvalid_i && wready_i) w_beats.push_back(wdata_i);
       if (aw_lines.size() > 0 && w_beats.size() >= 2) begin
-        line_t line = aw_lines.pop_front();
-        line_data_t data = {w_beats[1], w_beats[0]};
+        line = aw_lines.pop_front();
+        data = {w_beats[1], w_beats[0]};
         void'(w_beats.pop_front());
         void'(w_beats.pop_front());
         if (atomic_ref != null) atomic_ref.observe_write(line, data);
