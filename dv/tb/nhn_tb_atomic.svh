@@ -153,7 +153,7 @@ class nhn_tb_atomic_ref;
           return;
       end
       fail($sformatf(
-           "agent %0d: atomic opcode %0d on line %h returned %h, the line holds %h",
+           "agent %0d: atomic opcode %0d on line %h returned %h, the line holds %h and no memory write carried the result",
            txn.agent,
            txn.op,
            txn.line,

@@ -5,6 +5,8 @@ class nhn_tb_retry_stats;
   int unsigned resends[NumAgents][NumClasses];
   longint unsigned owed_since[NumAgents][NumClasses][$];
   longint unsigned granted_at[NumAgents][NumClasses][$];
+  longint unsigned last_grant[NumAgents][NumClasses];
+  longint unsigned grant_of_resend[int][longint unsigned];
   int unsigned higher_at_retry[NumAgents][NumClasses][$];
   int unsigned higher_grants[NumClasses];
   int unsigned overtaken_max[NumClasses];
@@ -36,7 +38,9 @@ class nhn_tb_retry_stats;
       granted_at[a][c].delete();
       higher_at_retry[a][c].delete();
       others_since[a][c] = 0;
+      last_grant[a][c] = 0;
     end
+    grant_of_resend.delete();
     foreach (wait_max[c]) begin
       wait_max[c] = 0;
       wait_sum[c] = 0;
@@ -83,7 +87,12 @@ class nhn_tb_retry_stats;
     end
     grants[a][c]++;
     granted_at[a][c].push_back(cycle);
-    waited = cycle - owed_since[a][c].pop_front();
+
+    // measured from the later of the RetryAck and the agent's previous grant of the class
+    waited = cycle - owed_since[a][c][0];
+    if (cycle - last_grant[a][c] < waited) waited = cycle - last_grant[a][c];
+    void'(owed_since[a][c].pop_front());
+    last_grant[a][c] = cycle;
     passed = higher_grants[c] - higher_at_retry[a][c].pop_front();
     if (passed > overtaken_max[c]) overtaken_max[c] = passed;
     if (verbose)
@@ -119,6 +128,7 @@ class nhn_tb_retry_stats;
     end
     resends[a][c]++;
     if (cycle - granted_at[a][c][0] > resend_max) resend_max = cycle - granted_at[a][c][0];
+    grant_of_resend[a][cycle] = granted_at[a][c][0];
     void'(granted_at[a][c].pop_front());
   endfunction
 

@@ -96,8 +96,13 @@ function void measure_hold();
   $display("RESULT retry H %0d S %0d", hold_max, retry_stats.resend_max);
 endfunction
 
+// G and B of the specification for class c
+function longint unsigned class_bound(int c);
+  return retry_cfg.aging[c] + 2 * bound_hs;
+endfunction
+
 function longint unsigned grant_bound(int c);
-  longint unsigned aged = NumAgents * (retry_cfg.aging[c] + 2 * bound_hs);
+  longint unsigned aged = NumAgents * class_bound(c);
   longint unsigned reserved;
   if (retry_cfg.reserve[c] == 0) return aged;
   reserved = 2 * ((NumAgents + retry_cfg.reserve[c] - 1) / retry_cfg.reserve[c]) * bound_hs;
@@ -111,16 +116,22 @@ function void expect_bound(string what, bit classes[NumClasses]);
   foreach (worst[c]) worst[c] = 0;
   foreach (flood_txns[k]) begin
     nhn_tb_txn txn = flood_txns[k];
-    if (txn.retried && txn.done && ack_cycle(txn) - txn.retry_cycle > worst[txn.qos])
-      worst[txn.qos] = ack_cycle(txn) - txn.retry_cycle;
+    longint unsigned granted;
+    if (!txn.retried || !txn.done) continue;
+    if (!retry_stats.grant_of_resend.exists(txn.agent) ||
+        !retry_stats.grant_of_resend[txn.agent].exists(txn.send_cycle)) begin
+      fail($sformatf("agent %0d txn %0d: resend without a matching CreditGrant", txn.agent, txn.id));
+      continue;
+    end
+    granted = retry_stats.grant_of_resend[txn.agent][txn.send_cycle];
+    if (ack_cycle(txn) - granted > worst[txn.qos]) worst[txn.qos] = ack_cycle(txn) - granted;
   end
   for (int c = 0; c < NumClasses; c++) begin
-    longint unsigned class_limit = retry_cfg.aging[c] + 2 * bound_hs;
     $display(
-        "RESULT %s class %0d RetryAck %0d grant wait max %0d mean %0d bound %0d, done after RetryAck max %0d bound %0d, class gap %0d bound %0d, reservation span %0d bound %0d, other agents first %0d",
+        "RESULT %s class %0d RetryAck %0d grant wait max %0d mean %0d bound %0d, done after CreditGrant max %0d bound %0d, class gap %0d bound %0d, reservation span %0d bound %0d, other agents first %0d",
         what, c, retry_stats.class_retries(c), retry_stats.wait_max[c],
         retry_stats.wait_count[c] ? retry_stats.wait_sum[c] / retry_stats.wait_count[c] : 0,
-        grant_bound(c), worst[c], grant_bound(c) + bound_hs, retry_stats.span_one[c], class_limit,
+        grant_bound(c), worst[c], bound_hs, retry_stats.span_one[c], class_bound(c),
         retry_stats.span_reserve[c], 2 * bound_hs, retry_stats.others_max[c]);
     if (!classes[c]) continue;
     if (retry_stats.wait_count[c] == 0)
@@ -128,15 +139,15 @@ function void expect_bound(string what, bit classes[NumClasses]);
     if (retry_stats.wait_max[c] > grant_bound(c))
       fail($sformatf("%s: class %0d waited %0d cycles for a grant, bound %0d", what, c,
                      retry_stats.wait_max[c], grant_bound(c)));
-    if (worst[c] > grant_bound(c) + bound_hs)
-      fail($sformatf("%s: a class %0d request completed %0d cycles after its RetryAck, bound %0d",
-                     what, c, worst[c], grant_bound(c) + bound_hs));
+    if (worst[c] > bound_hs)
+      fail($sformatf("%s: a class %0d request completed %0d cycles after its CreditGrant, bound %0d",
+                     what, c, worst[c], bound_hs));
     if (retry_stats.others_max[c] > NumAgents - 1)
       fail($sformatf("%s: %0d class %0d grants went to other agents while one was owed", what,
                      retry_stats.others_max[c], c));
-    if (retry_stats.span_one[c] > class_limit)
+    if (retry_stats.span_one[c] > class_bound(c))
       fail($sformatf("%s: class %0d owed a grant for %0d cycles without one, bound %0d", what, c,
-                     retry_stats.span_one[c], class_limit));
+                     retry_stats.span_one[c], class_bound(c)));
     if (retry_cfg.reserve[c] > 0 && retry_stats.span_reserve[c] > 2 * bound_hs)
       fail($sformatf("%s: class %0d received fewer than %0d grants in %0d cycles, bound %0d", what,
                      c, retry_cfg.reserve[c], retry_stats.span_reserve[c], 2 * bound_hs));
