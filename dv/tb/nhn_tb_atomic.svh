@@ -31,10 +31,10 @@ class nhn_tb_atomic_rec;
   line_data_t seen[$];
 endclass
 
-// Each atomic is applied to the model when its line is written to memory with the result,
-// so that a later reader never races the requester's CompData. A result equal to the old
-// word cannot be told from any other write of the line, so such an atomic is judged when
-// its CompData arrives, against every value the line held since its operand went out.
+// Each atomic is applied to the model at the first of its memory write and its CompData, so
+// that a later reader never races the requester's CompData. A result equal to the old word
+// cannot be told from another write of the line, so such an atomic is judged at its CompData
+// against every value the line held since its operand went out.
 class nhn_tb_atomic_ref;
   nhn_tb_ref model;
   nhn_tb_atomic_rec pending[$];

@@ -68,7 +68,7 @@ function void expect_no_read(line_t line, longint unsigned since, string what);
     fail($sformatf("%s: memory read of line %h at cycle %0d", what, line, mem_ar_cycle[line]));
 endfunction
 
-// owner in O and two sharers, the way the issue's mission case puts it
+// owner in O and two sharers
 task dirty_shared_line(line_t line, int owner_agent, int sharer_a, int sharer_b);
   nhn_tb_txn txn;
   run(owner_agent, REQ_READ_UNIQUE, line, txn);
@@ -84,15 +84,18 @@ task atomic_on_dirty(line_t line, int requester, int owner_agent, int sharer_a, 
                      agent_mask_t targets, string what);
   nhn_tb_txn txn;
   line_data_t prior;
+  line_data_t expected;
   word_t operand = 64'h0123_4567_89ab_cdef;
   longint unsigned start;
   int word = 5;
+  logic [LineOffW-1:0] offset = LineOffW'(word * 8);
   dirty_shared_line(line, owner_agent, sharer_a, sharer_b);
   prior = env.model.value(line);
+  expected = with_word(prior, offset, line_word(prior, offset) + operand);
   mark_snoops(line);
   start = now;
   run_atomic(requester, REQ_ATOMIC_ADD, line, word, operand, '0, txn);
-  expect_old(txn, line_word(prior, LineOffW'(word * 8)), what);
+  expect_old(txn, line_word(prior, offset), what);
   expect_snoops(line, targets, what);
   foreach (targets[a]) begin
     if (targets[a] && !snooped_with(a, line, SNP_UNIQUE, 0))
@@ -103,13 +106,10 @@ task atomic_on_dirty(line_t line, int requester, int owner_agent, int sharer_a, 
   expect_state(sharer_a, line, CS_I, what);
   expect_state(sharer_b, line, CS_I, what);
   expect_state(requester, line, CS_I, what);
+
   wait_memory(100);
-  expect_memory_word(line, word, line_word(prior, LineOffW'(word * 8)) + operand, what);
-  if (mem_read(
-          line
-      ) != with_word(
-          prior, LineOffW'(word * 8), line_word(prior, LineOffW'(word * 8)) + operand
-      ))
+  expect_memory_word(line, word, line_word(expected, offset), what);
+  if (mem_read(line) != expected)
     fail($sformatf("%s: memory line %h differs outside the atomic word", what, line));
 endtask
 
