@@ -21,7 +21,7 @@ function retry_cfg_t retry_settings(string name);
     "retry_reserve_zero": foreach (cfg.reserve[c]) cfg.reserve[c] = 0;
     "retry_reserve_two": foreach (cfg.reserve[c]) cfg.reserve[c] = 2;
     "retry_aging_short": foreach (cfg.aging[c]) cfg.aging[c] = 16;
-    "retry_aging_long": foreach (cfg.aging[c]) cfg.aging[c] = 200;
+    "retry_aging_long", "retry_starve_aging_long": foreach (cfg.aging[c]) cfg.aging[c] = 200;
     default: ;
   endcase
   return cfg;
@@ -221,7 +221,8 @@ task run_retry_test(string name, output bit found);
   found = 1;
   case (name)
     "retry_fair", "retry_aging_short", "retry_aging_long": test_retry_fair(name);
-    "retry_starve", "retry_reserve_zero", "retry_reserve_two": test_retry_starve(name);
+    "retry_starve", "retry_reserve_zero", "retry_reserve_two", "retry_starve_aging_long":
+    test_retry_starve(name);
     default: found = 0;
   endcase
 endtask
