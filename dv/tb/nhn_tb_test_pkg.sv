@@ -2333,8 +2333,8 @@ package nhn_tb_test_pkg;
         default: begin
           run_atomic_test(name, found);
           if (!found) run_retry_test(name, found);
-          if (found);
-          else if (name.len() > 5 && name.substr(0, 4) == "tput_") test_tput(name);
+          if (found) return;
+          if (name.len() > 5 && name.substr(0, 4) == "tput_") test_tput(name);
           else fail($sformatf("unknown test %s", name));
         end
       endcase
