@@ -44,12 +44,20 @@ bit flood_mixed;
 bit flood_on[NumAgents];
 nhn_tb_txn flood_txns[$];
 
-// every agent keeps flood_depth ReadShared misses to fresh lines outstanding
+// Every agent keeps flood_depth ReadShared misses to fresh lines outstanding. With
+// flood_prompt set, a new request waits while the agent holds an unused grant or an unsent
+// request, so that resends go out first.
+bit flood_prompt;
+
 task flood_cycle();
   foreach (env.agents[a]) begin
     nhn_tb_agent agent = env.agents[a];
     class_t c;
-    if (!flood_on[a] || agent.outstanding() + agent.commit_q.size() >= int'(flood_depth)) continue;
+    bit held = agent.wire_q.size() > 0;
+    foreach (agent.grants[k]) if (agent.grants[k] > 0) held = 1;
+    if (!flood_on[a] || agent.outstanding() + agent.commit_q.size() >= int'(flood_depth) ||
+        (flood_prompt && held))
+      continue;
     c = flood_mixed ? class_t'($urandom % NumClasses) : class_t'(flood_class_of[a]);
     flood_txns.push_back(agent.request(REQ_READ_SHARED, stream_line(a), c));
   end
@@ -159,6 +167,7 @@ task retry_setup(string name);
   stream_sets = SfSets;
   stream_tag_base = 500;
   flood_depth = (NumAgents > 4) ? 12 : 16;
+  flood_prompt = name.len() > 7 && name.substr(name.len() - 7, name.len() - 1) == "_prompt";
   wait_init();
   program_retry(retry_settings(name));
 endtask
@@ -219,8 +228,10 @@ endtask
 task run_retry_test(string name, output bit found);
   found = 1;
   case (name)
-    "retry_fair", "retry_aging_short", "retry_aging_long": test_retry_fair(name);
-    "retry_starve", "retry_reserve_zero", "retry_reserve_two", "retry_starve_aging_long":
+    "retry_fair", "retry_fair_prompt", "retry_aging_short", "retry_aging_long":
+    test_retry_fair(name);
+    "retry_starve", "retry_starve_prompt", "retry_reserve_zero", "retry_reserve_two",
+        "retry_starve_aging_long":
     test_retry_starve(name);
     default: found = 0;
   endcase
