@@ -27,15 +27,22 @@ function retry_cfg_t retry_settings(string name);
   return cfg;
 endfunction
 
-// values other than the reset values need CLASS_RESERVE and AGING_THRESHOLD on APB
+// values other than the reset values are written over APB and read back
 task program_retry(retry_cfg_t cfg);
   retry_cfg_t reset_values = retry_defaults();
+  apb_data_t reserve_word = '0;
+  apb_data_t aging_word = '0;
   retry_cfg = cfg;
-  foreach (cfg.reserve[c]) retry_stats.reserve[c] = cfg.reserve[c];
-  if (cfg != reset_values) begin
-    fail("CLASS_RESERVE and AGING_THRESHOLD cannot be written: the register unit is not built");
-    finish_report();
+  foreach (cfg.reserve[c]) begin
+    retry_stats.reserve[c] = cfg.reserve[c];
+    reserve_word[8*c+:8] = 8'(cfg.reserve[c]);
+    aging_word[8*c+:8] = 8'(cfg.aging[c]);
   end
+  if (cfg == reset_values) return;
+  apb_write(RegClassReserve, reserve_word);
+  apb_write(RegAgingThreshold, aging_word);
+  apb_expect(RegClassReserve, reserve_word, '1, "CLASS_RESERVE");
+  apb_expect(RegAgingThreshold, aging_word, '1, "AGING_THRESHOLD");
 endtask
 
 int unsigned flood_depth;
