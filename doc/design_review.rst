@@ -56,7 +56,9 @@ the model results document.
      - major
      - A tracker takes its write-tracking entry when it queues the write and
        completes only after that.
-     - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW backpressure, then a read of the line), ``large/atomic_counter_held``, ``small/atomic_counter_held`` (every agent adds to one counter while AW is held)
+     - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW
+       backpressure, then a read of the line). ``large/atomic_counter_held`` and
+       ``small/atomic_counter_held`` (every agent adds to one counter while AW is held)
    * - R6
      - A retried WriteBackFull loses its grant when the agent is disconnected,
        the sweep removes the agent, and a later read returns stale memory.
@@ -78,7 +80,8 @@ the model results document.
      - critical
      - An R error in a merge or atomic suppresses the write and returns the
        error, and is logged.
-     - ``large/atomic_mem_error``, ``small/atomic_mem_error`` for atomics, ``random_atomic_err`` in both builds; the merge case is planned with the I/O port
+     - ``large/atomic_mem_error``, ``small/atomic_mem_error`` and ``random_atomic_err``
+       in both builds for atomics. The merge case is planned with the I/O port
    * - R9
      - Once the SF is full every miss evicts. Two reserved eviction trackers and
        Evicts holding trackers cap the rate well below target.
@@ -93,7 +96,10 @@ the model results document.
      - A reservation binds only while its class has demand and a shortfall. The
        sum with the reserve must be below the tracker count. Formal reservations
        are zero.
-     - ``tput_*_c4`` in both builds (agents spread over four classes); the formal grant bound is planned
+     - ``tput_*_c4`` in both builds (agents spread over four classes). ``retry_starve``,
+       ``retry_reserve_zero`` and ``retry_reserve_two`` in both builds (one class busy
+       alone holds every tracker outside the eviction reserve, and a class with demand
+       gets its reservation). The formal grant bound is planned
    * - R11
      - Read at P0 and write at P4 on one bank port collide on sequential streams,
        capping the pipeline at 0.8 passes per cycle.
