@@ -166,6 +166,16 @@ class nhn_tb_atomic_ref;
   endfunction
 endclass
 
+function nhn_tb_txn nhn_tb_agent::atomic(req_op_e op, line_t line, logic [2:0] word,
+                                        logic [63:0] operand, logic [63:0] compare = '0,
+                                        class_t qos = '0);
+  nhn_tb_txn txn = request(op, line, qos);
+  txn.offset = {word, 3'b000};
+  txn.operand = operand;
+  txn.compare = compare;
+  return txn;
+endfunction
+
 // operand message, sent on CompDBIDResp
 function void nhn_tb_agent::atomic_operand(nhn_tb_txn txn, trk_t trk);
   dati_flit_t flit;

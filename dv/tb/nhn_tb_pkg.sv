@@ -915,6 +915,9 @@ package nhn_tb_pkg;
 
     nhn_tb_env owner;
 
+    extern function nhn_tb_txn atomic(req_op_e op, line_t line, logic [2:0] word,
+                                      logic [63:0] operand, logic [63:0] compare = '0,
+                                      class_t qos = '0);
     extern function void atomic_operand(nhn_tb_txn txn, trk_t trk);
     extern function void atomic_data(nhn_tb_txn txn, dato_flit_t flit);
 
