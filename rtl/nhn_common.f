@@ -1,6 +1,7 @@
 rtl/pkg/nhn_pkg.sv
 rtl/pkg/nhn_trk_pkg.sv
 rtl/pkg/nhn_ctrl_pkg.sv
+rtl/pkg/nhn_io_pkg.sv
 rtl/ram/nhn_ram_sp.sv
 rtl/ram/nhn_ram_2p.sv
 rtl/core/nhn_rr_arb.sv
@@ -30,4 +31,9 @@ rtl/core/nhn_regs.sv
 rtl/core/nhn_err_log.sv
 rtl/core/nhn_connect.sv
 rtl/core/nhn_ctrl.sv
+rtl/core/nhn_io_rd.sv
+rtl/core/nhn_io_wr.sv
+rtl/core/nhn_io_slots.sv
+rtl/core/nhn_io_r.sv
+rtl/core/nhn_io_port.sv
 rtl/top/nhn_top.sv
