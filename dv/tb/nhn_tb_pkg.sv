@@ -139,6 +139,11 @@ package nhn_tb_pkg;
     longint unsigned accepted;
   } io_write_t;
 
+  typedef class nhn_tb_atomic_ref;
+  nhn_tb_atomic_ref atomic_ref;
+  typedef class nhn_tb_retry_stats;
+  nhn_tb_retry_stats retry_stats;
+
   // the latest value of every line
   class nhn_tb_ref;
     line_data_t latest[line_t];
@@ -162,6 +167,7 @@ package nhn_tb_pkg;
 
     function void store(line_t line, line_data_t data);
       first_note(line);
+      if (atomic_ref != null) atomic_ref.note(line);
       latest[line] = data;
       alternatives.delete(line);
       agent_change[line] = now;
@@ -171,6 +177,7 @@ package nhn_tb_pkg;
     // a dropped dirty copy leaves memory as the value
     function void forget(line_t line);
       first_note(line);
+      if (atomic_ref != null) atomic_ref.note(line);
       if (latest.exists(line)) latest.delete(line);
       alternatives.delete(line);
       agent_change[line] = now;
@@ -184,6 +191,7 @@ package nhn_tb_pkg;
       history_cycle.delete();
       alternatives.delete();
       agent_change.delete();
+      if (atomic_ref != null) atomic_ref.clear();
     endfunction
 
     function void first_note(line_t line);
@@ -332,6 +340,12 @@ package nhn_tb_pkg;
     longint unsigned send_cycle;
     longint unsigned send_at;
     longint unsigned done_cycle;
+    logic [LineOffW-1:0] offset;
+    logic [63:0] operand;
+    logic [63:0] compare;
+    logic [63:0] old_value;
+    bit operand_sent;
+    longint unsigned retry_cycle;
   endclass
 
   typedef struct {
@@ -622,7 +636,7 @@ package nhn_tb_pkg;
         REQ_CLEAN_SHARED: return st inside {CS_I, CS_S, CS_E};
         REQ_CLEAN_INVALID: return st == CS_I;
         REQ_MAKE_INVALID: return st == CS_I;
-        default: return 0;
+        default: return is_atomic(op) && st == CS_I;
       endcase
     endfunction
 
@@ -898,10 +912,15 @@ package nhn_tb_pkg;
             fail($sformatf("%s: granted request retried (line %h)", name(), txn.line));
           if (flit.qos != txn.qos) fail($sformatf("%s: RetryAck carries the wrong class", name()));
           txn.retried = 1;
+          txn.retry_cycle = now;
           txn.sent = 0;
           retry_q.push_back(txn);
         end
         RSPO_COMP_DBID: begin
+          if (is_atomic(txn.op)) begin
+            atomic_operand(txn, flit.trk);
+            return;
+          end
           if (!(txn.op inside {REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL})) begin
             fail($sformatf("%s: CompDBIDResp for opcode %0d", name(), txn.op));
             return;
@@ -993,6 +1012,10 @@ package nhn_tb_pkg;
         return;
       end
       txn = by_id[flit.txn_id];
+      if (!txn.bad && is_atomic(txn.op)) begin
+        atomic_data(txn, flit);
+        return;
+      end
       if (txn.bad || !(txn.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})) begin
         fail($sformatf("%s: CompData for opcode %0d", name(), txn.op));
         return;
@@ -1049,6 +1072,12 @@ package nhn_tb_pkg;
     endfunction
 
     nhn_tb_env owner;
+
+    extern function nhn_tb_txn atomic(req_op_e op, line_t line, logic [2:0] word,
+                                      logic [63:0] operand, logic [63:0] compare = '0,
+                                      class_t qos = '0);
+    extern function void atomic_operand(nhn_tb_txn txn, trk_t trk);
+    extern function void atomic_data(nhn_tb_txn txn, dato_flit_t flit);
 
     // one cycle: take the flits of the cycle that ended, then drive the next one
     function void step(bit req_credit, bit snp_valid, snp_flit_t snp, bit rspi_credit,
@@ -1249,7 +1278,7 @@ package nhn_tb_pkg;
             req_credits--;
             req_valid = 1;
             req_flit.opcode = txn.op;
-            req_flit.addr = {txn.line, LineOffW'(0)};
+            req_flit.addr = {txn.line, txn.offset};
             req_flit.txn_id = txn.id;
             req_flit.qos = txn.qos;
             req_flit.granted = txn.granted;
@@ -1349,6 +1378,8 @@ package nhn_tb_pkg;
 
     function new();
       model = new();
+      atomic_ref = new(model);
+      retry_stats = new();
       foreach (agents[a]) begin
         agents[a] = new(a, model);
         agents[a].owner = this;
@@ -1451,5 +1482,8 @@ package nhn_tb_pkg;
       return 1;
     endfunction
   endclass
+
+  `include "nhn_tb_atomic.svh"
+  `include "nhn_tb_retry.svh"
 
 endpackage

@@ -1,0 +1,245 @@
+// class reservations and aging thresholds of a retry test
+typedef struct {
+  int unsigned reserve[NumClasses];
+  int unsigned aging[NumClasses];
+} retry_cfg_t;
+
+retry_cfg_t retry_cfg;
+
+function retry_cfg_t retry_defaults();
+  retry_cfg_t cfg;
+  foreach (cfg.reserve[c]) begin
+    cfg.reserve[c] = ClassReserveDefault;
+    cfg.aging[c]   = 64;
+  end
+  return cfg;
+endfunction
+
+function retry_cfg_t retry_settings(string name);
+  retry_cfg_t cfg = retry_defaults();
+  case (name)
+    "retry_reserve_zero": foreach (cfg.reserve[c]) cfg.reserve[c] = 0;
+    "retry_reserve_two": foreach (cfg.reserve[c]) cfg.reserve[c] = 2;
+    "retry_aging_short": foreach (cfg.aging[c]) cfg.aging[c] = 16;
+    "retry_aging_long", "retry_starve_aging_long": foreach (cfg.aging[c]) cfg.aging[c] = 200;
+    default: ;
+  endcase
+  return cfg;
+endfunction
+
+// values other than the reset values are written over APB and read back
+task program_retry(retry_cfg_t cfg);
+  retry_cfg_t reset_values = retry_defaults();
+  apb_data_t reserve_word = '0;
+  apb_data_t aging_word = '0;
+  retry_cfg = cfg;
+  foreach (cfg.reserve[c]) begin
+    retry_stats.reserve[c] = cfg.reserve[c];
+    reserve_word[8*c+:8] = 8'(cfg.reserve[c]);
+    aging_word[8*c+:8] = 8'(cfg.aging[c]);
+  end
+  if (cfg == reset_values) return;
+  apb_write(RegClassReserve, reserve_word);
+  apb_write(RegAgingThreshold, aging_word);
+  apb_expect(RegClassReserve, reserve_word, '1, "CLASS_RESERVE");
+  apb_expect(RegAgingThreshold, aging_word, '1, "AGING_THRESHOLD");
+endtask
+
+int unsigned flood_depth;
+int unsigned flood_class_of[NumAgents];
+bit flood_mixed;
+bit flood_on[NumAgents];
+nhn_tb_txn flood_txns[$];
+
+// Every agent keeps flood_depth ReadShared misses to fresh lines outstanding. With
+// flood_prompt set, a new request waits while the agent holds an unused grant or an unsent
+// request, so that resends go out first.
+bit flood_prompt;
+
+task flood_cycle();
+  foreach (env.agents[a]) begin
+    nhn_tb_agent agent = env.agents[a];
+    class_t c;
+    bit held = agent.wire_q.size() > 0;
+    foreach (agent.grants[k]) if (agent.grants[k] > 0) held = 1;
+    if (!flood_on[a] || agent.outstanding() + agent.commit_q.size() >= int'(flood_depth) ||
+        (flood_prompt && held))
+      continue;
+    c = flood_mixed ? class_t'($urandom % NumClasses) : class_t'(flood_class_of[a]);
+    flood_txns.push_back(agent.request(REQ_READ_SHARED, stream_line(a), c));
+  end
+endtask
+
+task flood(int unsigned cycles);
+  repeat (cycles) begin
+    flood_cycle();
+    @(posedge vif.clk);
+  end
+endtask
+
+task flood_stop();
+  foreach (flood_on[a]) flood_on[a] = 0;
+  wait_quiet(60000);
+  wait_cycles(20);
+endtask
+
+// the CompAck that ends a read, which leaves after its CompData
+function longint unsigned ack_cycle(nhn_tb_txn txn);
+  foreach (env.agents[txn.agent].rspi_log[k]) begin
+    rspi_rec_t rec = env.agents[txn.agent].rspi_log[k];
+    if (rec.cycle >= txn.done_cycle && rec.flit.opcode == RSPI_COMP_ACK && rec.flit.trk == txn.trk)
+      return rec.cycle;
+  end
+  return 0;
+endfunction
+
+// the grant bound of the specification, from the run's H and S
+longint unsigned hold_max;
+longint unsigned bound_hs;
+
+function void measure_hold();
+  hold_max = 0;
+  foreach (flood_txns[k]) begin
+    nhn_tb_txn txn = flood_txns[k];
+    longint unsigned ack;
+    if (!txn.done) continue;
+    ack = ack_cycle(txn);
+    if (ack == 0) fail($sformatf("agent %0d txn %0d: no CompAck found", txn.agent, txn.id));
+    else if (ack - txn.send_cycle > hold_max) hold_max = ack - txn.send_cycle;
+  end
+  bound_hs = hold_max + retry_stats.resend_max;
+  $display("RESULT retry H %0d S %0d", hold_max, retry_stats.resend_max);
+endfunction
+
+// G and B of the specification for class c
+function longint unsigned class_bound(int c);
+  return retry_cfg.aging[c] + 2 * bound_hs;
+endfunction
+
+function longint unsigned grant_bound(int c);
+  longint unsigned aged = NumAgents * class_bound(c);
+  longint unsigned reserved;
+  if (retry_cfg.reserve[c] == 0) return aged;
+  reserved = 2 * ((NumAgents + retry_cfg.reserve[c] - 1) / retry_cfg.reserve[c]) * bound_hs;
+  return (reserved < aged) ? reserved : aged;
+endfunction
+
+// every rule of the grant bound, for the classes the case retried
+function void expect_bound(string what, bit classes[NumClasses]);
+  longint unsigned worst[NumClasses];
+  measure_hold();
+  foreach (worst[c]) worst[c] = 0;
+  foreach (flood_txns[k]) begin
+    nhn_tb_txn txn = flood_txns[k];
+    longint unsigned granted;
+    if (!txn.retried || !txn.done) continue;
+    if (!retry_stats.grant_of_resend.exists(txn.agent) ||
+        !retry_stats.grant_of_resend[txn.agent].exists(txn.send_cycle)) begin
+      fail($sformatf("agent %0d txn %0d: resend without a matching CreditGrant", txn.agent, txn.id));
+      continue;
+    end
+    granted = retry_stats.grant_of_resend[txn.agent][txn.send_cycle];
+    if (ack_cycle(txn) - granted > worst[txn.qos]) worst[txn.qos] = ack_cycle(txn) - granted;
+  end
+  // A granted request completes within S + H of its CreditGrant by the definitions of S and
+  // H, since H includes the time it waits in its slot, so that rule is reported and not judged.
+  for (int c = 0; c < NumClasses; c++) begin
+    $display(
+        "RESULT %s class %0d RetryAck %0d grant wait max %0d mean %0d bound %0d, done after CreditGrant max %0d bound %0d, class gap %0d bound %0d, reservation span %0d bound %0d, other agents first %0d",
+        what, c, retry_stats.class_retries(c), retry_stats.wait_max[c],
+        retry_stats.wait_count[c] ? retry_stats.wait_sum[c] / retry_stats.wait_count[c] : 0,
+        grant_bound(c), worst[c], bound_hs, retry_stats.span_one[c], class_bound(c),
+        retry_stats.span_reserve[c], 2 * bound_hs, retry_stats.others_max[c]);
+    if (!classes[c]) continue;
+    if (retry_stats.wait_count[c] == 0)
+      fail($sformatf("%s: class %0d was never retried, so the case was not reached", what, c));
+    if (retry_stats.wait_max[c] > grant_bound(c))
+      fail($sformatf("%s: class %0d waited %0d cycles for a grant, bound %0d", what, c,
+                     retry_stats.wait_max[c], grant_bound(c)));
+    if (retry_stats.others_max[c] > NumAgents - 1)
+      fail($sformatf("%s: %0d class %0d grants went to other agents while one was owed", what,
+                     retry_stats.others_max[c], c));
+    if (retry_stats.span_one[c] > class_bound(c))
+      fail($sformatf("%s: class %0d owed a grant for %0d cycles without one, bound %0d", what, c,
+                     retry_stats.span_one[c], class_bound(c)));
+    if (retry_cfg.reserve[c] > 0 && retry_stats.span_reserve[c] > 2 * bound_hs)
+      fail($sformatf("%s: class %0d received fewer than %0d grants in %0d cycles, bound %0d", what,
+                     c, retry_cfg.reserve[c], retry_stats.span_reserve[c], 2 * bound_hs));
+  end
+endfunction
+
+task retry_setup(string name);
+  retry_stats.mark_free();
+  mem_fixed = 1;
+  stream_sets = SfSets;
+  stream_tag_base = 500;
+  flood_depth = (NumAgents > 4) ? 12 : 16;
+  flood_prompt = name.len() > 7 && name.substr(name.len() - 7, name.len() - 1) == "_prompt";
+  wait_init();
+  program_retry(retry_settings(name));
+endtask
+
+// far more requests than trackers, in all four classes from every agent
+task test_retry_fair(string name);
+  bit every[NumClasses] = '{1, 1, 1, 1};
+  int unsigned done[NumClasses];
+  retry_setup(name);
+  flood_mixed = 1;
+  foreach (flood_on[a]) flood_on[a] = 1;
+  flood(6000);
+  flood_stop();
+  expect_bound("mixed classes", every);
+  foreach (done[c]) done[c] = 0;
+  foreach (flood_txns[k]) if (flood_txns[k].done) done[flood_txns[k].qos]++;
+  foreach (done[c]) if (done[c] == 0) fail($sformatf("class %0d completed nothing", c));
+  retry_stats.check_settled("mixed classes");
+  mem_fixed = 0;
+  finish_traffic();
+endtask
+
+// class 3 floods alone, then class 0 joins from one agent: a class busy alone holds every
+// tracker outside the eviction reserve, and class 0 is served while class 3 stays busy
+task test_retry_starve(string name);
+  bit low_only[NumClasses] = '{1, 0, 0, 0};
+  int unsigned low_done = 0;
+  retry_setup(name);
+  flood_mixed = 0;
+  foreach (flood_on[a]) begin
+    flood_on[a] = 1;
+    flood_class_of[a] = 3;
+  end
+  flood_on[0] = 0;
+  flood(1500);
+  retry_stats.mark_free();
+  flood(2000);
+  $display("RESULT class 3 alone: fewest free trackers %0d", retry_stats.free_min);
+  if (retry_stats.class_retries(3) == 0) fail("class 3 alone: no RetryAck, so no contention");
+  if (retry_stats.free_min != EvictReserve)
+    fail($sformatf("class 3 alone: fewest free trackers %0d, expected the eviction reserve %0d",
+                   retry_stats.free_min, EvictReserve));
+
+  flood_on[0] = 1;
+  flood_class_of[0] = 0;
+  flood(5000);
+  foreach (flood_txns[k]) if (flood_txns[k].agent == 0 && flood_txns[k].done) low_done++;
+  $display("RESULT class 0 under a class 3 flood: %0d done, at most %0d class 3 grants passed one",
+           low_done, retry_stats.overtaken_max[0]);
+  if (low_done == 0) fail("class 0 under a class 3 flood completed nothing");
+  flood_stop();
+  expect_bound("class 0 under a class 3 flood", low_only);
+  retry_stats.check_settled("class 0 under a class 3 flood");
+  mem_fixed = 0;
+  finish_traffic();
+endtask
+
+task run_retry_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "retry_fair", "retry_fair_prompt", "retry_aging_short", "retry_aging_long":
+    test_retry_fair(name);
+    "retry_starve", "retry_starve_prompt", "retry_reserve_zero", "retry_reserve_two",
+        "retry_starve_aging_long":
+    test_retry_starve(name);
+    default: found = 0;
+  endcase
+endtask
