@@ -36,11 +36,15 @@ Units
    * - ``nhn_rsp_in``, ``nhn_rsp_out``
      - RSP_IN buffers and credits, RSP_OUT by credit
    * - ``nhn_data_path``
-     - DAT_IN buffers, forwarding to DAT_OUT, R cut-through, data buffer
+     - DAT_IN buffers, forwarding to DAT_OUT, R cut-through to agents and to
+       the I/O port, data buffer
+   * - ``nhn_atomic``, ``nhn_atomic_alu``
+     - Operand store per data buffer, shared three-stage ALU, atomic CompData
    * - ``nhn_mem_port``
      - AR and AW issue, write-tracking table, read-after-write and
-       write-after-write holds, B handling
-   * - I/O port, atomic unit, register unit
+       write-after-write holds, B handling, W data merged from the data buffer
+       and the I/O slots
+   * - I/O port, register unit
      - Later landings
 
 Request pipeline
@@ -174,6 +178,41 @@ P1 to P3 that may take a tracker, and one parked replay. Without this a stream o
 new misses keeps taking the tracker that a replay waiting for an eviction tracker
 was woken for, and with the SF full in the small build the same replay could park
 ten times in a row.
+
+Atomics and merges
+------------------
+
+An atomic takes a tracker and a data buffer like a write-back. Its pass sends
+SnpUnique to every other holder and never reads memory at P4, because the read
+data must land in the buffer and the buffer may still be owed. Once the buffer
+is held and every response is in, the tracker reads memory unless a response
+announced dirty data. CompDBIDResp goes out as soon as the buffer is held.
+
+Each data buffer has a 64-bit operand, compare value and old word beside it in
+``nhn_atomic``. The operand message is written there instead of into the
+buffer. The old word is copied as the line enters the buffer, from snoop data or
+from R, so the ALU never reads the buffer RAM and never competes with the W
+channel for its read port. When line and operand are in, the tracker bids for
+the ALU through the same registered round-robin issue as its other requests.
+The ALU accepts one operation per cycle: the operands are read from the store
+into its input registers, the 64-bit sum and the three compares are registered
+in the second stage, and the third stage selects and registers the result, which
+replaces the operand in the store. The tracker then sends CompData, whose engine
+copies the old word when it accepts the request, and only after that queues the
+memory write. The new word is put in place of the old one as the W channel
+reads the buffer, so the buffer RAM keeps a single write port shared by DAT_IN
+and R. The word is patched only while its buffer is held by that atomic, because
+allocation clears the patch.
+
+I/O line operations use the same paths. A partial write merges like an atomic,
+with no ALU, and the W channel reads the slot beat from the I/O port in the same
+cycle as the buffer beat and takes each byte from the slot where its strobe is
+set. A full write has no buffer and takes the slot whole. Both carry the slot in
+their write-tracking entry, which returns the memory B to the port as
+``io_wdone``. A read error in a partial merge suppresses the write, and the
+tracker itself reports the slot as done with an error. Snooped data of an I/O
+read passes from the DAT_IN stage straight to ``io_rdata``, ahead of R data for
+the port, so an I/O read never holds a data buffer.
 
 Snoop filter storage
 --------------------

@@ -56,7 +56,7 @@ the model results document.
      - major
      - A tracker takes its write-tracking entry when it queues the write and
        completes only after that.
-     - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW backpressure, then a read of the line); the shared-counter atomic test is planned with the atomic unit
+     - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW backpressure, then a read of the line), ``large/atomic_counter``, ``small/atomic_counter`` (every agent adds to one counter)
    * - R6
      - A retried WriteBackFull loses its grant when the agent is disconnected,
        the sweep removes the agent, and a later read returns stale memory.
@@ -76,7 +76,7 @@ the model results document.
      - critical
      - An R error in a merge or atomic suppresses the write and returns the
        error, and is logged.
-     - planned with the atomic unit and the I/O port; a read error carried in CompData is exercised by ``random_err``
+     - ``large/atomic_err``, ``small/atomic_err`` for the atomic; the partial I/O write is planned with the I/O port; a read error carried in CompData is exercised by ``random_err``
    * - R9
      - Once the SF is full every miss evicts. Two reserved eviction trackers and
        Evicts holding trackers cap the rate well below target.

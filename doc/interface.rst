@@ -685,15 +685,41 @@ transaction in progress, Evict is completed in the pipeline without a tracker.
 CleanShared, CleanInvalid and MakeInvalid are completed with Comp and have no
 CompAck.
 
-An atomic is answered with CompDBIDResp naming a data buffer. The agent then
-sends one ``DATI_ATOMIC_DATA`` message of two beats that holds the operand (beat 0,
-bits 63 to 0) and the compare value of a compare-swap (beat 1, bits 63 to 0).
-The address must be 8-byte aligned. Once every other copy is invalidated and the
-line is in the buffer, the operation is applied to the 64-bit word, the whole
-line is written to memory, and the old value is returned in CompData (beat 0,
-bits 63 to 0, ``grant`` = I). The atomic has no CompAck.
-The atomic unit is built in a later landing. Until then an atomic request
-invalidates the other copies but is not answered, so agents must not send one.
+An atomic is answered with CompDBIDResp once the home holds a data buffer for it,
+and its ``trk`` names the tracker that takes the operand. The agent then sends
+one ``DATI_ATOMIC_DATA`` message of two beats with that ``trk``. Beat 0 holds
+the operand in bits 63 to 0 and beat 1 holds the compare value of a
+compare-swap in bits 63 to 0. Other bits are ignored, and beat 1 is ignored by
+the other operations. The address must be 8-byte aligned and selects the 64-bit
+word of the line (bits 5 to 3, little-endian within the line). Once every other
+copy is invalidated and the line is in the buffer, the operation below is
+applied to the word, the whole line is written to memory, and the old value of
+the word is returned in CompData (beat 0, bits 63 to 0, ``grant`` = I). The
+other bits of CompData are zero. The atomic has no CompAck, and the requester
+stays in I.
+
+.. list-table:: Atomic operations (old is the word before, new the word written)
+   :header-rows: 1
+
+   * - Request
+     - New value
+   * - ``REQ_ATOMIC_ADD``
+     - old + operand, modulo 2\ :sup:`64`
+   * - ``REQ_ATOMIC_SWAP``
+     - operand
+   * - ``REQ_ATOMIC_COMPARE``
+     - operand if old equals the compare value, otherwise old
+   * - ``REQ_ATOMIC_SMAX``, ``REQ_ATOMIC_SMIN``
+     - the larger or smaller of old and operand, as two's complement numbers
+   * - ``REQ_ATOMIC_UMAX``, ``REQ_ATOMIC_UMIN``
+     - the larger or smaller of old and operand, as unsigned numbers
+
+The line is written even when the word does not change. If the memory read of
+the line returns an error, CompData carries ``err``, its data is zero, memory is
+not written and ``ERR_MEM_READ`` is logged with the requester as the source. The
+operand message must still be sent. Atomics to one line execute one at a time in
+arrival order, like any other requests, and a later request to the line reads
+the new value. Atomics to different lines execute concurrently.
 
 Requests that meet
 ------------------

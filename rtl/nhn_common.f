@@ -20,6 +20,8 @@ rtl/core/nhn_rsp_out_port.sv
 rtl/core/nhn_rsp_out.sv
 rtl/core/nhn_dat_in_port.sv
 rtl/core/nhn_data_buf.sv
+rtl/core/nhn_atomic_alu.sv
+rtl/core/nhn_atomic.sv
 rtl/core/nhn_data_path.sv
 rtl/core/nhn_write_track.sv
 rtl/core/nhn_mem_port.sv

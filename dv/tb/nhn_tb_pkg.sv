@@ -123,6 +123,21 @@ package nhn_tb_pkg;
     return st inside {CS_M, CS_O};
   endfunction
 
+  // far atomic on a 64-bit word, computed here independently of the home
+  function automatic logic [63:0] atomic_result(req_op_e op, logic [63:0] old, logic [63:0] operand,
+                                                logic [63:0] compare);
+    case (op)
+      REQ_ATOMIC_ADD: return old + operand;
+      REQ_ATOMIC_SWAP: return operand;
+      REQ_ATOMIC_COMPARE: return (old == compare) ? operand : old;
+      REQ_ATOMIC_SMAX: return ($signed(old) > $signed(operand)) ? old : operand;
+      REQ_ATOMIC_SMIN: return ($signed(old) < $signed(operand)) ? old : operand;
+      REQ_ATOMIC_UMAX: return (old > operand) ? old : operand;
+      REQ_ATOMIC_UMIN: return (old < operand) ? old : operand;
+      default: return old;
+    endcase
+  endfunction
+
   function automatic bit is_invalidating(snp_op_e op);
     return op inside {SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_MAKE_INVALID};
   endfunction
@@ -167,6 +182,10 @@ package nhn_tb_pkg;
     bit data_dirty;
     cstate_e grant;
     cstate_e state_before;
+    logic [2:0] word;
+    logic [63:0] operand;
+    logic [63:0] compare;
+    logic [63:0] old_value;
     trk_t trk;
     int beats;
     line_data_t data;
@@ -431,7 +450,7 @@ package nhn_tb_pkg;
         REQ_CLEAN_SHARED: return st inside {CS_I, CS_S, CS_E};
         REQ_CLEAN_INVALID: return st == CS_I;
         REQ_MAKE_INVALID: return st == CS_I;
-        default: return 0;
+        default: return is_atomic(op) && st == CS_I;
       endcase
     endfunction
 
@@ -443,6 +462,15 @@ package nhn_tb_pkg;
       txn.qos = qos;
       txn.hold = hold;
       commit_q.push_back(txn);
+      return txn;
+    endfunction
+
+    function nhn_tb_txn atomic(req_op_e op, line_t line, logic [2:0] word, logic [63:0] operand,
+                               logic [63:0] compare = '0, class_t qos = '0);
+      nhn_tb_txn txn = request(op, line, qos);
+      txn.word = word;
+      txn.operand = operand;
+      txn.compare = compare;
       return txn;
     endfunction
 
@@ -706,6 +734,11 @@ package nhn_tb_pkg;
           retry_q.push_back(txn);
         end
         RSPO_COMP_DBID: begin
+          if (is_atomic(txn.op)) begin
+            send_line(DATI_ATOMIC_DATA, flit.trk, '0, '0, CS_I, 1'b0,
+                      {192'b0, txn.compare, 192'b0, txn.operand});
+            return;
+          end
           if (!(txn.op inside {REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL})) begin
             fail($sformatf("%s: CompDBIDResp for opcode %0d", name(), txn.op));
             return;
@@ -797,7 +830,8 @@ package nhn_tb_pkg;
         return;
       end
       txn = by_id[flit.txn_id];
-      if (txn.bad || !(txn.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE})) begin
+      if (txn.bad || !(txn.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE} ||
+                       is_atomic(txn.op))) begin
         fail($sformatf("%s: CompData for opcode %0d", name(), txn.op));
         return;
       end
@@ -812,7 +846,33 @@ package nhn_tb_pkg;
       if (!flit.last) return;
       if (txn.beats != 2) fail($sformatf("%s: CompData with %0d beats", name(), txn.beats));
       txn.got_data = 1;
-      line_done(txn);
+      if (is_atomic(txn.op)) atomic_done(txn);
+      else line_done(txn);
+    endfunction
+
+    // the old value is checked against the latest value of the line, which holds when no other
+    // agent writes the line while the atomic's CompData is on its way
+    function void atomic_done(nhn_tb_txn txn);
+      line_data_t data;
+      logic [63:0] expected;
+      owner.touch(txn.line);
+      if (txn.grant != CS_I)
+        fail($sformatf("%s: atomic CompData granted %s", name(), state_name(txn.grant)));
+      txn.old_value = txn.data[63:0];
+      if (txn.err) begin
+        err_data_count++;
+        finish(txn);
+        return;
+      end
+      data = model.value(txn.line);
+      expected = data[txn.word*64+:64];
+      if (txn.old_value != expected) begin
+        fail($sformatf("%s: atomic opcode %0d on line %h word %0d returned %h, expected %h", name(),
+                       txn.op, txn.line, txn.word, txn.old_value, expected));
+      end
+      data[txn.word*64+:64] = atomic_result(txn.op, expected, txn.operand, txn.compare);
+      model.store(txn.line, data);
+      finish(txn);
     endfunction
 
     function void line_done(nhn_tb_txn txn);
@@ -1040,7 +1100,7 @@ package nhn_tb_pkg;
             req_credits--;
             req_valid = 1;
             req_flit.opcode = txn.op;
-            req_flit.addr = {txn.line, LineOffW'(0)};
+            req_flit.addr = {txn.line, is_atomic(txn.op) ? {txn.word, 3'b000} : LineOffW'(0)};
             req_flit.txn_id = txn.id;
             req_flit.qos = txn.qos;
             req_flit.granted = txn.granted;

@@ -2285,6 +2285,138 @@ package nhn_tb_test_pkg;
       expect_no_report("traffic after an R error");
     endtask
 
+    // every atomic on an uncached, dirty, shared and clean line, each result read back
+    task test_atomic_ops();
+      nhn_tb_txn txn;
+      req_op_e ops[7] = '{REQ_ATOMIC_ADD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE, REQ_ATOMIC_SMAX,
+                          REQ_ATOMIC_SMIN, REQ_ATOMIC_UMAX, REQ_ATOMIC_UMIN};
+      wait_init();
+      mark_errors();
+      foreach (ops[k]) begin
+        for (int setup = 0; setup < 4; setup++) begin
+          line_t line = line_at(60 + k, 1 + setup);
+          logic [2:0] word = 3'(k + 3 * setup);
+          logic [63:0] operand = {$urandom, $urandom};
+          logic [63:0] compare;
+          line_data_t start_value;
+          agent_mask_t holders = '0;
+          string what = $sformatf("atomic opcode %0d, setup %0d", ops[k], setup);
+          case (setup)
+            1: begin
+              run(1, REQ_READ_UNIQUE, line, txn);
+              if (!env.agents[1].store(line)) fail("setup: store refused");
+              holders = agent_mask_t'(2);
+            end
+            2: begin
+              run(1, REQ_READ_SHARED, line, txn);
+              run(2, REQ_READ_SHARED, line, txn);
+              holders = agent_mask_t'(6);
+            end
+            3: begin
+              run(1, REQ_READ_UNIQUE, line, txn);
+              holders = agent_mask_t'(2);
+            end
+            default: ;
+          endcase
+          start_value = env.model.value(line);
+          // a compare-swap matches on odd setups; the sign bit varies for min and max
+          compare = setup[0] ? start_value[word*64+:64] : ~start_value[word*64+:64];
+          if (setup == 2) operand[63] = ~start_value[word*64+63];
+          mark_snoops(line);
+          txn = env.agents[0].atomic(ops[k], line, word, operand, compare);
+          wait_done(txn);
+          if (!txn.got_data || txn.err) fail($sformatf("%s: no CompData or an error", what));
+          expect_snoops(line, holders, what);
+          for (int a = 1; a < 3; a++) expect_state(a, line, CS_I, what);
+          run(3, REQ_READ_SHARED, line, txn);
+          void'(env.agents[3].drop(line));
+        end
+      end
+      finish_traffic();
+      expect_no_report("atomics");
+    endtask
+
+    // an atomic to a line held dirty under a pair vector, or under the exact vector
+    task test_atomic_dirty_coarse();
+      nhn_tb_txn txn;
+      line_t line = line_at(77, 5);
+      int requester = NumAgents - 1;
+      agent_mask_t targets;
+      wait_init();
+      mark_errors();
+      run(1, REQ_READ_UNIQUE, line, txn);
+      if (!env.agents[1].store(line)) fail("setup: store refused");
+      if (NumAgents > 4) begin
+        run(4, REQ_READ_SHARED, line, txn);
+        run(8, REQ_READ_SHARED, line, txn);
+        targets = agent_mask_t'(16'h0333);
+      end else begin
+        run(2, REQ_READ_SHARED, line, txn);
+        targets = agent_mask_t'(4'b0110);
+      end
+      expect_state(1, line, CS_O, "owner before the atomic");
+      mark_snoops(line);
+      txn = env.agents[requester].atomic(REQ_ATOMIC_ADD, line, 3'd5, 64'h0000_0001_0000_0003);
+      wait_done(txn);
+      if (!txn.got_data || txn.err) fail("atomic to a dirty line: no CompData or an error");
+      expect_snoops(line, targets, "atomic to a dirty line");
+      foreach (env.agents[a]) expect_state(a, line, CS_I, "atomic to a dirty line");
+      run(0, REQ_READ_SHARED, line, txn);
+      expect_grant(txn, CS_E, 1, "ReadShared after the atomic");
+      finish_traffic();
+      expect_no_report("atomic to a dirty line");
+    endtask
+
+    // every agent adds to one counter at once, and the sum is read back
+    task test_atomic_counter();
+      nhn_tb_txn txns[$];
+      nhn_tb_txn txn;
+      line_t line = line_at(90, 3);
+      int unsigned rounds = 6;
+      line_data_t start_value;
+      line_data_t after;
+      wait_init();
+      mark_errors();
+      start_value = env.model.value(line);
+      for (int round = 0; round < int'(rounds); round++) begin
+        foreach (env.agents[a]) txns.push_back(env.agents[a].atomic(REQ_ATOMIC_ADD, line, 3'd7, 64'd1));
+        foreach (txns[k]) wait_done(txns[k], 20000);
+        txns.delete();
+      end
+      after = env.model.value(line);
+      if (after[7*64+:64] != start_value[7*64+:64] + 64'(rounds * NumAgents))
+        fail($sformatf("shared counter reads %h after %0d adds to %h", after[7*64+:64],
+                       rounds * NumAgents, start_value[7*64+:64]));
+      run(0, REQ_READ_SHARED, line, txn);
+      finish_traffic();
+      expect_no_report("shared counter");
+    endtask
+
+    // peeks at the error reports inside the home
+    task test_atomic_err();
+      nhn_tb_txn txn;
+      line_t line = line_at(95, 6);
+      int unsigned writes;
+      wait_init();
+      mark_errors();
+      mem_rerr_line[line] = 1;
+      writes = mem_aw_total.exists(line) ? mem_aw_total[line] : 0;
+      txn = env.agents[2].atomic(REQ_ATOMIC_SWAP, line, 3'd1, 64'hdead_beef_0123_4567);
+      wait_done(txn);
+      if (mem_rerr_count != 1) fail("the R error was not injected");
+      if (!txn.got_data || !txn.err) fail("atomic CompData after an R error does not carry err");
+      wait_reports(100);
+      expect_report("R error in an atomic", ERR_MEM_READ, 2, ADDR_LINE_OR_BYTE,
+                    {line, LineOffW'(0)});
+      wait_cycles(300);
+      if ((mem_aw_total.exists(line) ? mem_aw_total[line] : 0) != writes)
+        fail("an atomic with an R error wrote memory");
+      run(1, REQ_READ_SHARED, line, txn);
+      if (txn.err) fail("ReadShared after an atomic R error carries err");
+      finish_traffic();
+      expect_no_report("traffic after an atomic R error");
+    endtask
+
     task run_test(string name);
       case (name)
         "smoke": test_smoke();
@@ -2324,6 +2456,10 @@ package nhn_tb_test_pkg;
         "err_dat_no_credit": test_err_dat_no_credit();
         "err_mem_write": test_err_mem_write();
         "err_mem_read": test_err_mem_read();
+        "atomic_ops": test_atomic_ops();
+        "atomic_dirty_coarse": test_atomic_dirty_coarse();
+        "atomic_counter": test_atomic_counter();
+        "atomic_err": test_atomic_err();
         default: begin
           if (name.len() > 5 && name.substr(0, 4) == "tput_") test_tput(name);
           else fail($sformatf("unknown test %s", name));

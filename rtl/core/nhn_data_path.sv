@@ -3,6 +3,7 @@
 module nhn_data_path
   import nhn_cfg_pkg::*;
   import nhn_pkg::*;
+  import nhn_trk_pkg::*;
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -30,6 +31,18 @@ module nhn_data_path
     output trk_mask_t                     dat_write_o,
     output trk_mask_t                     rd_done_o,
     output trk_mask_t                     rd_err_o,
+    output trk_mask_t                     opd_done_o,
+    // atomics
+    input  logic                          alu_valid_i,
+    input  alu_req_t                      alu_i,
+    output logic                          alu_ready_o,
+    output trk_mask_t                     alu_done_o,
+    input  logic                          cdata_valid_i,
+    input  cdata_req_t                    cdata_i,
+    output logic                          cdata_ready_o,
+    // read data of I/O line operations
+    output logic                          io_rdata_valid_o,
+    output io_rdata_t                     io_rdata_o,
     // data buffer allocation: P4 first, then deferred requests
     output logic                          dbuf_avail_o,
     output dbuf_t                         dbuf_next_o,
@@ -90,6 +103,7 @@ module nhn_data_path
   trk_route_t                  r_route;
   logic                        r_to_buf;
   logic                        r_to_agent;
+  logic                        r_to_io;
   agent_t                      r_agent;
   logic                        r_fire;
   logic                        r_err;
@@ -132,6 +146,11 @@ module nhn_data_path
   logic                        buf_we;
   logic                        buf_bad;
   logic                        buf_done;
+  trk_route_t                  buf_route;
+  logic                        buf_live;
+  logic                        buf_to_io;
+  logic                        buf_operand;
+  logic                        opd_done_q;
   logic                        done_q;
   trk_t                        done_trk_q;
   logic                        done_write_q;
@@ -156,11 +175,21 @@ module nhn_data_path
   assign r_route = trk_route_i[r_trk];
   assign r_to_buf = r_route.mem_to_buf;
   assign r_to_agent = !r_to_buf && (r_route.src < src_t'(NumAgents));
+  assign r_to_io = !r_to_buf && (r_route.src == src_t'(IoSrc));
   assign r_agent = agent_t'(r_route.src);
   assign r_err = (m_axi_rresp_i != 2'b00);
 
-  // a beat into the data buffer yields the write port to the DAT_IN stage
-  assign m_axi_rready_o = r_to_buf ? !buf_we : (r_to_agent && out_has_credit[r_agent]);
+  // a beat into the data buffer yields the write port to the DAT_IN stage, and a beat to the
+  // I/O port yields io_rdata to snooped data
+  always_comb begin
+    if (r_to_buf) begin
+      m_axi_rready_o = !buf_we;
+    end else if (r_to_io) begin
+      m_axi_rready_o = !buf_to_io;
+    end else begin
+      m_axi_rready_o = r_to_agent && out_has_credit[r_agent];
+    end
+  end
   assign r_fire = m_axi_rvalid_i && m_axi_rready_o;
 
   for (genvar port = 0; port < NumAgents; port++) begin : g_r_want
@@ -258,8 +287,19 @@ module nhn_data_path
     assign fwd_take[port] = fwd_fire && (sel.fwd_agent == agent_t'(port));
   end
 
+  // atomic CompData, after memory and forwarded data
+  logic        atm_valid;
+  agent_t      atm_agent;
+  dato_flit_t  atm_flit;
+  agent_mask_t atm_take;
+
+  for (genvar port = 0; port < NumAgents; port++) begin : g_atm_take
+    assign atm_take[port] = atm_valid && (atm_agent == agent_t'(port)) && out_free[port] &&
+        !fwd_take[port];
+  end
+
   // DAT_OUT ports: memory data first
-  assign out_take = r_take | fwd_take;
+  assign out_take = r_take | fwd_take | atm_take;
 
   for (genvar port = 0; port < NumAgents; port++) begin : g_dat_out
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -279,14 +319,21 @@ module nhn_data_path
 
     always_ff @(posedge clk_i) begin
       if (out_take[port]) begin
-        out_flit_q[port] <= r_take[port] ? r_flit : fwd_flit;
+        if (r_take[port]) begin
+          out_flit_q[port] <= r_flit;
+        end else if (fwd_take[port]) begin
+          out_flit_q[port] <= fwd_flit;
+        end else begin
+          out_flit_q[port] <= atm_flit;
+        end
       end
     end
 
     `NHN_ASSERT_NEVER(a_dat_out_no_credit, out_take[port] && !out_has_credit[port])
     `NHN_ASSERT_NEVER(a_dat_out_credit_overflow,
                       dato_credit_i[port] && (out_credit_q[port] == '1) && !out_take[port])
-    `NHN_ASSERT_NEVER(a_dat_out_two_sources, r_take[port] && fwd_take[port])
+    `NHN_ASSERT_NEVER(a_dat_out_two_sources, $countones(
+                      {r_take[port], fwd_take[port], atm_take[port]}) > 1)
   end
 
   assign dato_valid_o = out_valid_q;
@@ -325,23 +372,38 @@ module nhn_data_path
     end
   end
 
+  assign buf_route = trk_route_i[buf_trk_q];
+
+  // each consumer reads only the fields of its own data
+  logic unused_route;
+  assign unused_route = ^{r_route.data_to_io, buf_route.src, buf_route.grant, buf_route.mem_to_buf};
   assign buf_busy = trk_busy_i[buf_trk_q];
-  assign buf_dbuf_valid = trk_route_i[buf_trk_q].dbuf_valid;
-  assign buf_dbuf = trk_route_i[buf_trk_q].dbuf;
+  assign buf_dbuf_valid = buf_route.dbuf_valid;
+  assign buf_dbuf = buf_route.dbuf;
   assign buf_cancel = (buf_op_q == DATI_COPY_CANCEL);
-  assign buf_we = buf_valid_q && !buf_drop_q && buf_busy && !buf_cancel && buf_dbuf_valid;
-  assign buf_bad = buf_valid_q && !buf_drop_q && (!buf_busy || (!buf_cancel && !buf_dbuf_valid));
-  assign buf_done = buf_valid_q && !buf_drop_q && buf_busy &&
-      (buf_cancel || (buf_dbuf_valid && buf_last_q));
+  assign buf_live = buf_valid_q && !buf_drop_q && buf_busy;
+
+  // snooped data of an I/O read goes straight to the port, and an operand to its own store
+  assign buf_to_io = buf_live && buf_route.data_to_io && (buf_op_q == DATI_SNP_DATA);
+  assign buf_operand = buf_live && buf_dbuf_valid && buf_route.atomic &&
+      (buf_op_q == DATI_ATOMIC_DATA);
+  assign buf_we = buf_live && !buf_cancel && buf_dbuf_valid && !buf_to_io &&
+      (buf_op_q != DATI_ATOMIC_DATA);
+  assign buf_bad = buf_valid_q && !buf_drop_q && (!buf_busy ||
+      (!buf_cancel && !buf_to_io && !buf_we && !buf_operand));
+  assign buf_done = buf_live && !buf_operand &&
+      (buf_cancel || ((buf_we || buf_to_io) && buf_last_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_q       <= 1'b0;
+      opd_done_q   <= 1'b0;
       done_trk_q   <= '0;
       done_write_q <= 1'b0;
     end else begin
-      done_q <= buf_done;
-      if (buf_done) begin
+      done_q     <= buf_done;
+      opd_done_q <= buf_operand && buf_last_q;
+      if (buf_done || buf_operand) begin
         done_trk_q   <= buf_trk_q;
         done_write_q <= !buf_cancel && buf_dirty_q;
       end
@@ -351,17 +413,90 @@ module nhn_data_path
   always_comb begin
     dat_done_o  = '0;
     dat_write_o = '0;
+    opd_done_o  = '0;
     if (done_q) begin
       dat_done_o[done_trk_q]  = 1'b1;
       dat_write_o[done_trk_q] = done_write_q;
     end
+    if (opd_done_q) begin
+      opd_done_o[done_trk_q] = 1'b1;
+    end
   end
+
+  // I/O read data: snooped data first, memory data otherwise
+  logic      io_valid_q;
+  io_rdata_t io_rdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_valid_q <= 1'b0;
+    end else begin
+      io_valid_q <= buf_to_io || (r_fire && r_to_io);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (buf_to_io) begin
+      io_rdata_q.slot <= slot_t'(buf_route.txn_id);
+      io_rdata_q.beat <= buf_beat_q;
+      io_rdata_q.err  <= 1'b0;
+      io_rdata_q.data <= buf_data_q;
+    end else if (r_fire && r_to_io) begin
+      io_rdata_q.slot <= slot_t'(r_route.txn_id);
+      io_rdata_q.beat <= m_axi_rlast_i;
+      io_rdata_q.err  <= r_err || (m_axi_rlast_i && r_err_seen_q[r_trk]);
+      io_rdata_q.data <= m_axi_rdata_i;
+    end
+  end
+
+  assign io_rdata_valid_o = io_valid_q;
+  assign io_rdata_o = io_rdata_q;
 
   // data buffer
   assign ram_we = buf_we || (r_fire && r_to_buf);
   assign ram_widx = buf_we ? buf_dbuf : r_route.dbuf;
   assign ram_wbeat = buf_we ? buf_beat_q : m_axi_rlast_i;
   assign ram_wdata = buf_we ? buf_data_q : m_axi_rdata_i;
+
+  // the old word of an atomic is kept as its line enters the buffer
+  logic        ram_atomic;
+  logic  [2:0] ram_word;
+  logic        old_we;
+  beat_t       raw_rd_data;
+
+  assign ram_atomic = buf_we ? buf_route.atomic : r_route.atomic;
+  assign ram_word = buf_we ? buf_route.word : r_route.word;
+  assign old_we = ram_we && ram_atomic && (ram_wbeat == ram_word[2]);
+
+  nhn_atomic u_atomic (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .operand_we_i  (buf_operand),
+      .operand_idx_i (buf_dbuf),
+      .operand_beat_i(buf_beat_q),
+      .operand_data_i(buf_data_q[63:0]),
+      .old_we_i      (old_we),
+      .old_idx_i     (ram_widx),
+      .old_data_i    (ram_wdata[ram_word[1:0]*64+:64]),
+      .take_i        (p4_dbuf_alloc_i || trk_dbuf_gnt_o),
+      .take_idx_i    (dbuf_next_o),
+      .alu_valid_i   (alu_valid_i),
+      .alu_i         (alu_i),
+      .alu_ready_o   (alu_ready_o),
+      .alu_done_o    (alu_done_o),
+      .cdata_valid_i (cdata_valid_i),
+      .cdata_i       (cdata_i),
+      .cdata_ready_o (cdata_ready_o),
+      .out_valid_o   (atm_valid),
+      .out_agent_o   (atm_agent),
+      .out_flit_o    (atm_flit),
+      .out_take_i    (atm_take != '0),
+      .rd_i          (wbuf_rd_i),
+      .ridx_i        (wbuf_rd_idx_i),
+      .rbeat_i       (wbuf_rd_beat_i),
+      .rdata_i       (raw_rd_data),
+      .rdata_o       (wbuf_rd_data_o)
+  );
 
   nhn_data_buf u_data_buf (
       .clk_i            (clk_i),
@@ -384,7 +519,7 @@ module nhn_data_path
       .re_i             (wbuf_rd_i),
       .ridx_i           (wbuf_rd_idx_i),
       .rbeat_i          (wbuf_rd_beat_i),
-      .rdata_o          (wbuf_rd_data_o)
+      .rdata_o          (raw_rd_data)
   );
 
   // error report: the buffer stage first, then held DAT_IN errors, lowest agent first
@@ -446,7 +581,7 @@ module nhn_data_path
 
   `NHN_ASSERT_NEVER(a_r_idle_trk, m_axi_rvalid_i && !trk_busy_i[r_trk])
   `NHN_ASSERT_NEVER(a_r_to_buf_none, m_axi_rvalid_i && r_to_buf && !r_route.dbuf_valid)
-  `NHN_ASSERT_NEVER(a_r_no_target, m_axi_rvalid_i && !r_to_buf && !r_to_agent)
+  `NHN_ASSERT_NEVER(a_r_no_target, m_axi_rvalid_i && !r_to_buf && !r_to_agent && !r_to_io)
   `NHN_ASSERT(a_r_stable, m_axi_rvalid_i && !m_axi_rready_o |=> m_axi_rvalid_i && $stable
                           ({m_axi_rid_i, m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i}))
   `NHN_ASSERT_ONEHOT0(a_dat_in_one_pop, in_pop)

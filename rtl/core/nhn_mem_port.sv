@@ -4,59 +4,71 @@ module nhn_mem_port
   import nhn_cfg_pkg::*;
   import nhn_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // tracker lines, for read addresses
-    input  line_t   [NumTrackers-1:0] trk_line_i,
+    input  line_t      [NumTrackers-1:0] trk_line_i,
     // reads: P4 first, then deferred ones
-    input  logic                      p4_ar_valid_i,
-    input  trk_t                      p4_ar_trk_i,
-    input  logic                      trk_ar_valid_i,
-    input  trk_t                      trk_ar_trk_i,
-    output logic                      trk_ar_ready_o,
+    input  logic                         p4_ar_valid_i,
+    input  trk_t                         p4_ar_trk_i,
+    input  logic                         trk_ar_valid_i,
+    input  trk_t                         trk_ar_trk_i,
+    output logic                         trk_ar_ready_o,
     // writes from data buffers
-    input  logic                      wr_valid_i,
-    input  wr_req_t                   wr_i,
-    output logic                      wr_ready_o,
+    input  logic                         wr_valid_i,
+    input  wr_req_t                      wr_i,
+    output logic                         wr_ready_o,
     // data buffer read port
-    output logic                      wbuf_rd_o,
-    output dbuf_t                     wbuf_rd_idx_o,
-    output logic                      wbuf_rd_beat_o,
-    input  beat_t                     wbuf_rd_data_i,
-    output logic                      wbuf_release_o,
-    output dbuf_t                     wbuf_release_idx_o,
+    output logic                         wbuf_rd_o,
+    output dbuf_t                        wbuf_rd_idx_o,
+    output logic                         wbuf_rd_beat_o,
+    input  beat_t                        wbuf_rd_data_i,
+    output logic                         wbuf_release_o,
+    output dbuf_t                        wbuf_release_idx_o,
+    // I/O slot write data, read in the same cycle as the buffer
+    output logic                         io_wd_rd_o,
+    output slot_t                        io_wd_slot_o,
+    output logic                         io_wd_beat_o,
+    input  beat_t                        io_wd_data_i,
+    input  beat_strb_t                   io_wd_strb_i,
+    // I/O write done: its B, or a suppressed write from a tracker
+    input  logic                         trk_wdone_valid_i,
+    input  io_wdone_t                    trk_wdone_i,
+    output logic                         trk_wdone_ready_o,
+    output logic                         io_wdone_valid_o,
+    output io_wdone_t                    io_wdone_o,
     // AXI4 manager AR
-    output logic                      m_axi_arvalid_o,
-    input  logic                      m_axi_arready_i,
-    output logic    [     AxiIdW-1:0] m_axi_arid_o,
-    output addr_t                     m_axi_araddr_o,
-    output logic    [            7:0] m_axi_arlen_o,
-    output logic    [            2:0] m_axi_arsize_o,
-    output logic    [            1:0] m_axi_arburst_o,
+    output logic                         m_axi_arvalid_o,
+    input  logic                         m_axi_arready_i,
+    output logic       [     AxiIdW-1:0] m_axi_arid_o,
+    output addr_t                        m_axi_araddr_o,
+    output logic       [            7:0] m_axi_arlen_o,
+    output logic       [            2:0] m_axi_arsize_o,
+    output logic       [            1:0] m_axi_arburst_o,
     // AXI4 manager AW
-    output logic                      m_axi_awvalid_o,
-    input  logic                      m_axi_awready_i,
-    output logic    [     AxiIdW-1:0] m_axi_awid_o,
-    output addr_t                     m_axi_awaddr_o,
-    output logic    [            7:0] m_axi_awlen_o,
-    output logic    [            2:0] m_axi_awsize_o,
-    output logic    [            1:0] m_axi_awburst_o,
+    output logic                         m_axi_awvalid_o,
+    input  logic                         m_axi_awready_i,
+    output logic       [     AxiIdW-1:0] m_axi_awid_o,
+    output addr_t                        m_axi_awaddr_o,
+    output logic       [            7:0] m_axi_awlen_o,
+    output logic       [            2:0] m_axi_awsize_o,
+    output logic       [            1:0] m_axi_awburst_o,
     // AXI4 manager W
-    output logic                      m_axi_wvalid_o,
-    input  logic                      m_axi_wready_i,
-    output logic    [   AxiDataW-1:0] m_axi_wdata_o,
-    output logic    [   AxiStrbW-1:0] m_axi_wstrb_o,
-    output logic                      m_axi_wlast_o,
+    output logic                         m_axi_wvalid_o,
+    input  logic                         m_axi_wready_i,
+    output logic       [   AxiDataW-1:0] m_axi_wdata_o,
+    output logic       [   AxiStrbW-1:0] m_axi_wstrb_o,
+    output logic                         m_axi_wlast_o,
     // AXI4 manager B
-    input  logic                      m_axi_bvalid_i,
-    output logic                      m_axi_bready_o,
-    input  logic    [     AxiIdW-1:0] m_axi_bid_i,
-    input  logic    [            1:0] m_axi_bresp_i,
+    input  logic                         m_axi_bvalid_i,
+    output logic                         m_axi_bready_o,
+    input  logic       [     AxiIdW-1:0] m_axi_bid_i,
+    input  logic       [            1:0] m_axi_bresp_i,
     // occupancy for the reports
-    output logic    [          WtW:0] wt_count_o,
+    output logic       [          WtW:0] wt_count_o,
     // memory errors
-    output logic                      err_valid_o,
-    output err_t                      err_o
+    output logic                         err_valid_o,
+    output err_t                         err_o
 );
 
   localparam int unsigned WqDepth = 4;
@@ -65,8 +77,13 @@ module nhn_mem_port
   typedef struct packed {
     beat_t data;
     logic  last;
+    logic  release_buf;
     dbuf_t dbuf;
   } w_beat_t;
+
+  // I/O write done from B
+  logic                                b_wdone_valid;
+  io_wdone_t                           b_wdone;
 
   // read side
   logic                                ins_valid;
@@ -93,17 +110,20 @@ module nhn_mem_port
 
   // write side
   logic                                wq_push;
-  dbuf_t                               wq_push_dbuf;
+  wr_src_t                             wq_push_src;
   logic                                wq_full;
   logic                                wq_empty;
   logic                                wq_pop;
-  dbuf_t                               wq_head;
+  wr_src_t                             wq_head;
   logic      [  $clog2(WqDepth+1)-1:0] wq_count;
   logic                                rd_beat_q;
   logic                                rd_issue;
   logic                                inflight_q;
   logic                                inflight_last_q;
+  logic                                inflight_buf_q;
+  logic                                inflight_io_q;
   dbuf_t                               inflight_dbuf_q;
+  beat_t                               merged;
   w_beat_t                             skid_in;
   w_beat_t                             skid_head;
   logic                                skid_empty;
@@ -137,7 +157,7 @@ module nhn_mem_port
       .m_axi_awburst_o (m_axi_awburst_o),
       .wq_ready_i      (!wq_full),
       .wq_push_o       (wq_push),
-      .wq_dbuf_o       (wq_push_dbuf),
+      .wq_src_o        (wq_push_src),
       .m_axi_bvalid_i  (m_axi_bvalid_i),
       .m_axi_bready_o  (m_axi_bready_o),
       .m_axi_bid_i     (m_axi_bid_i),
@@ -145,6 +165,8 @@ module nhn_mem_port
       .free_valid_o    (free_valid),
       .free_entry_o    (free_entry),
       .count_o         (wt_count_o),
+      .io_wdone_valid_o(b_wdone_valid),
+      .io_wdone_o      (b_wdone),
       .err_valid_o     (err_valid_o),
       .err_o           (err_o)
   );
@@ -223,12 +245,12 @@ module nhn_mem_port
   // W data in AW order
   nhn_fifo #(
       .Depth (WqDepth),
-      .data_t(dbuf_t)
+      .data_t(wr_src_t)
   ) u_w_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (wq_push),
-      .data_i (wq_push_dbuf),
+      .data_i (wq_push_src),
       .full_o (wq_full),
       .pop_i  (wq_pop),
       .data_o (wq_head),
@@ -246,28 +268,45 @@ module nhn_mem_port
   logic unused_wq_count;
   assign unused_wq_count = ^wq_count;
 
-  assign wbuf_rd_o = rd_issue;
-  assign wbuf_rd_idx_o = wq_head;
+  assign wbuf_rd_o = rd_issue && wq_head.buf_valid;
+  assign wbuf_rd_idx_o = wq_head.dbuf;
   assign wbuf_rd_beat_o = rd_beat_q;
+
+  assign io_wd_rd_o = rd_issue && wq_head.io;
+  assign io_wd_slot_o = wq_head.slot;
+  assign io_wd_beat_o = rd_beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_beat_q       <= 1'b0;
       inflight_q      <= 1'b0;
       inflight_last_q <= 1'b0;
+      inflight_buf_q  <= 1'b0;
+      inflight_io_q   <= 1'b0;
       inflight_dbuf_q <= '0;
     end else begin
       inflight_q <= rd_issue;
       if (rd_issue) begin
         rd_beat_q       <= !rd_beat_q;
         inflight_last_q <= rd_beat_q;
-        inflight_dbuf_q <= wq_head;
+        inflight_buf_q  <= wq_head.buf_valid;
+        inflight_io_q   <= wq_head.io;
+        inflight_dbuf_q <= wq_head.dbuf;
       end
     end
   end
 
-  assign skid_in.data = wbuf_rd_data_i;
+  // slot bytes replace buffer bytes by strobe, and a write without a buffer takes the slot whole
+  for (genvar byte_idx = 0; byte_idx < AxiStrbW; byte_idx++) begin : g_merge
+    logic take_slot;
+    assign take_slot = inflight_io_q && (io_wd_strb_i[byte_idx] || !inflight_buf_q);
+    assign merged[byte_idx*8+:8] = take_slot ? io_wd_data_i[byte_idx*8+:8] :
+        wbuf_rd_data_i[byte_idx*8+:8];
+  end
+
+  assign skid_in.data = merged;
   assign skid_in.last = inflight_last_q;
+  assign skid_in.release_buf = inflight_buf_q;
   assign skid_in.dbuf = inflight_dbuf_q;
 
   nhn_fifo #(
@@ -296,7 +335,7 @@ module nhn_mem_port
       release_q     <= 1'b0;
       release_idx_q <= '0;
     end else begin
-      release_q <= w_fire && skid_head.last;
+      release_q <= w_fire && skid_head.last && skid_head.release_buf;
       if (w_fire) begin
         release_idx_q <= skid_head.dbuf;
       end
@@ -305,6 +344,11 @@ module nhn_mem_port
 
   assign wbuf_release_o = release_q;
   assign wbuf_release_idx_o = release_idx_q;
+
+  // I/O write done: a B first, a suppressed write when no B is returned
+  assign trk_wdone_ready_o = !b_wdone_valid;
+  assign io_wdone_valid_o = b_wdone_valid || trk_wdone_valid_i;
+  assign io_wdone_o = b_wdone_valid ? b_wdone : trk_wdone_i;
 
   `NHN_ASSERT_NEVER(a_ar_already_pending,
                     ins_valid && (pending_q[ins_trk] || (hold_valid_q && (hold_trk_q == ins_trk))))

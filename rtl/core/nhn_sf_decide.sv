@@ -414,11 +414,12 @@ module nhn_sf_decide
 
       REQ_ATOMIC_ADD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE, REQ_ATOMIC_SMAX, REQ_ATOMIC_SMIN,
       REQ_ATOMIC_UMAX, REQ_ATOMIC_UMIN, REQ_IO_WRITE_PARTIAL: begin
+        // the line is merged in a buffer, so memory is read by the tracker once it holds one
+        // and only if no dirty data came home
         snp_op             = SNP_UNIQUE;
         snp_targets        = reachable;
-        need_dbuf          = is_atomic(req_i.opcode);
-        mem_read           = !(dirty_possible && (snp_targets != '0));
-        mem_read_if_no_fwd = dirty_possible && (snp_targets != '0);
+        need_dbuf          = 1'b1;
+        mem_read_if_no_fwd = 1'b1;
         next_state         = SF_I;
         next_sharers       = '0;
       end

@@ -34,6 +34,9 @@ module nhn_tracker_entry
     input  logic                           dat_done_i,
     input  logic                           dat_write_i,
     input  logic                           rd_done_i,
+    input  logic                           rd_err_i,
+    input  logic                           opd_done_i,
+    input  logic                           alu_done_i,
     // grants
     input  logic                           reent_gnt_i,
     input  logic                           ar_gnt_i,
@@ -43,6 +46,9 @@ module nhn_tracker_entry
     input  logic                           dbuf_gnt_i,
     input  dbuf_t                          dbuf_idx_i,
     input  logic                           release_gnt_i,
+    input  logic                           alu_gnt_i,
+    input  logic                           cdata_gnt_i,
+    input  logic                           wdone_gnt_i,
     // requests
     output logic                           reent_want_o,
     output reent_offer_t                   reent_o,
@@ -56,6 +62,12 @@ module nhn_tracker_entry
     output logic                           dbuf_want_o,
     output logic                           release_want_o,
     output dbuf_t                          release_idx_o,
+    output logic                           alu_want_o,
+    output alu_req_t                       alu_o,
+    output logic                           cdata_want_o,
+    output cdata_req_t                     cdata_o,
+    output logic                           wdone_want_o,
+    output io_wdone_t                      wdone_o,
     // state
     output logic                           busy_o,
     output logic                           drain_o,
@@ -91,6 +103,8 @@ module nhn_tracker_entry
   way_t                       pin_way_d;
   logic                       missed_q;
   logic                       missed_d;
+  logic                       failed_q;
+  logic                       failed_d;
   logic                       free_q;
   logic                       free_d;
   trk_work_t                  work_q;
@@ -116,6 +130,13 @@ module nhn_tracker_entry
   logic                       copy_back;
   logic                       comp_op;
   logic                       agent_src;
+  logic                       atomic_op;
+  logic                       io_read;
+  logic                       io_full;
+  logic                       io_partial;
+  logic                       merge_op;
+  logic                       home_op;
+  logic                       line_ready;
   logic        [RspLanes-1:0] ack_match;
   logic                       data_pending;
   logic                       dbid_ready;
@@ -136,6 +157,15 @@ module nhn_tracker_entry
                                         REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
   assign agent_src = (req_q.src != src_t'(IoSrc));
 
+  // atomics and partial I/O writes merge into a line held in the buffer, and the home alone
+  // decides whether these and the other I/O operations write memory
+  assign atomic_op = is_atomic(req_q.opcode);
+  assign io_read = (req_q.opcode == REQ_IO_READ);
+  assign io_full = (req_q.opcode == REQ_IO_WRITE_FULL);
+  assign io_partial = (req_q.opcode == REQ_IO_WRITE_PARTIAL);
+  assign merge_op = atomic_op || io_partial;
+  assign home_op = merge_op || io_read || io_full;
+
   // CompAck lanes, lowest matching lane taken
   for (genvar lane = 0; lane < RspLanes; lane++) begin : g_ack
     assign ack_match[lane] = ack_valid_i[lane] && (ack_trk_i[lane] == Self) && in_exec &&
@@ -153,6 +183,7 @@ module nhn_tracker_entry
     pin_valid_d   = pin_valid_q;
     pin_way_d     = pin_way_q;
     missed_d      = missed_q;
+    failed_d      = failed_q;
     free_d        = 1'b0;
     work_d        = work_q;
     buf_held_d    = buf_held_q;
@@ -170,6 +201,7 @@ module nhn_tracker_entry
           has_succ_d  = 1'b0;
           pin_valid_d = 1'b0;
           missed_d    = 1'b0;
+          failed_d    = 1'b0;
           work_d      = '0;
         end else if (evict_mine) begin
           phase_d = TRK_EXEC;
@@ -179,6 +211,7 @@ module nhn_tracker_entry
           has_succ_d = 1'b0;
           pin_valid_d = 1'b0;
           missed_d = 1'b0;
+          failed_d = 1'b0;
           work_d = '0;
           work_d.snp_wait = 1'b1;
           work_d.snp_send = !((act_i.evict_state == SF_S) || act_i.evict_dbuf_valid);
@@ -194,6 +227,7 @@ module nhn_tracker_entry
           req_d      = act_i.req;
           has_succ_d = 1'b0;
           missed_d   = 1'b0;
+          failed_d   = 1'b0;
           work_d     = '0;
           pred_d     = act_i.pred;
           if (act_pred_gone_i) begin
@@ -220,14 +254,19 @@ module nhn_tracker_entry
               work_d           = '0;
               work_d.snp_wait  = act_i.snp_valid;
               work_d.snp_send  = act_i.snp_valid && act_i.need_dbuf && !act_i.dbuf_valid;
-              work_d.ar_check  = act_i.mem_read_if_no_fwd;
+              // a merge reads memory from here once its buffer is held, never at P4
+              work_d.ar_check  = act_i.mem_read_if_no_fwd && !(merge_op && !act_i.snp_valid);
+              work_d.ar_send   = merge_op && act_i.mem_read_if_no_fwd && !act_i.snp_valid;
               work_d.rd_wait   = act_i.mem_read;
               work_d.ack_wait  = act_i.wait_ack;
               work_d.buf_want  = act_i.need_dbuf && !act_i.dbuf_valid;
               buf_held_d       = act_i.dbuf_valid;
               work_d.data_want = copy_back;
-              work_d.dbid_send = copy_back;
+              work_d.dbid_send = copy_back || atomic_op;
               work_d.comp_send = comp_op && !act_i.mem_read && !act_i.mem_read_if_no_fwd;
+              work_d.opd_wait  = atomic_op;
+              work_d.merging   = merge_op;
+              work_d.wr_need   = io_full;
               buf_d            = act_i.dbuf;
               grant_d          = act_i.grant;
               snp_op_d         = act_i.snp_op;
@@ -297,7 +336,7 @@ module nhn_tracker_entry
           end
           if (work_q.ar_check) begin
             work_d.ar_check = 1'b0;
-            work_d.ar_send  = !snp_sum_i.fwded;
+            work_d.ar_send  = home_op ? !snp_sum_i.data_home : !snp_sum_i.fwded;
           end
           if (work_q.comp_send && (req_q.opcode == REQ_CLEAN_UNIQUE) && snp_sum_i.dirty) begin
             grant_d = CS_M;
@@ -305,10 +344,42 @@ module nhn_tracker_entry
         end
         if (dat_done_i) begin
           work_d.data_seen = 1'b1;
-          work_d.wr_need   = work_q.wr_need || dat_write_i;
+          work_d.wr_need   = work_q.wr_need || (dat_write_i && !home_op);
         end
         if (rd_done_i) begin
           work_d.rd_wait = 1'b0;
+          failed_d = failed_q || rd_err_i;
+        end
+        if (opd_done_i) begin
+          work_d.opd_wait = 1'b0;
+        end
+
+        // merge, once the line is in the buffer: an atomic goes to the ALU, and a read error
+        // suppresses the write and is returned instead
+        if (work_q.merging && line_ready) begin
+          if (failed_q) begin
+            work_d.merging = 1'b0;
+            work_d.cdata_send = atomic_op;
+            work_d.wdone_send = io_partial;
+          end else if (io_partial) begin
+            work_d.merging = 1'b0;
+            work_d.wr_need = 1'b1;
+          end
+        end
+        if (alu_gnt_i) begin
+          work_d.merging  = 1'b0;
+          work_d.alu_wait = 1'b1;
+        end
+        if (alu_done_i) begin
+          work_d.alu_wait   = 1'b0;
+          work_d.wr_need    = 1'b1;
+          work_d.cdata_send = 1'b1;
+        end
+        if (cdata_gnt_i) begin
+          work_d.cdata_send = 1'b0;
+        end
+        if (wdone_gnt_i) begin
+          work_d.wdone_send = 1'b0;
         end
         if (ack_match != '0) begin
           work_d.ack_wait = 1'b0;
@@ -367,6 +438,7 @@ module nhn_tracker_entry
       pin_valid_q   <= 1'b0;
       pin_way_q     <= '0;
       missed_q      <= 1'b0;
+      failed_q      <= 1'b0;
       free_q        <= 1'b0;
       work_q        <= '0;
       buf_held_q    <= 1'b0;
@@ -383,6 +455,7 @@ module nhn_tracker_entry
       pin_valid_q   <= pin_valid_d;
       pin_way_q     <= pin_way_d;
       missed_q      <= missed_d;
+      failed_q      <= failed_d;
       free_q        <= free_d;
       work_q        <= work_d;
       buf_held_q    <= buf_held_d;
@@ -406,7 +479,7 @@ module nhn_tracker_entry
           req: req_q
       };
 
-  assign ar_want_o = in_exec && work_q.ar_send;
+  assign ar_want_o = in_exec && work_q.ar_send && (!merge_op || buf_held_q);
 
   assign snp_want_o = in_exec && work_q.snp_send && !work_q.buf_want;
   assign snp_o = '{
@@ -433,9 +506,40 @@ module nhn_tracker_entry
       };
 
   // snooped data is written only once every response is in, so the buffer is still held when
-  // the response that announces the data arrives
-  assign wr_want_o = in_exec && work_q.wr_need && buf_held_q && !work_q.snp_wait;
-  assign wr_o = '{trk: Self, line: line_o, dbuf: buf_q};
+  // the response that announces the data arrives. An atomic writes only after its CompData has
+  // taken the old value, because the buffer and its operand store are freed after the last W beat.
+  assign wr_want_o = in_exec && work_q.wr_need &&
+      (io_full || (buf_held_q && !work_q.snp_wait && !work_q.cdata_send));
+  assign wr_o = '{
+          trk: Self,
+          line: line_o,
+          src: '{
+              buf_valid: !io_full,
+              dbuf: buf_q,
+              io: io_full || io_partial,
+              slot: slot_t'(req_q.txn_id)
+          }
+      };
+
+  // merge inputs
+  assign line_ready = buf_held_q && !work_q.buf_want && !work_q.snp_wait && !work_q.snp_send &&
+      !work_q.ar_check && !work_q.ar_send && !work_q.rd_wait && !data_pending;
+
+  assign alu_want_o = in_exec && work_q.merging && atomic_op && line_ready &&
+      !work_q.opd_wait && !failed_q;
+  assign alu_o = '{trk: Self, dbuf: buf_q, op: req_q.opcode, word: req_q.addr[5:3]};
+
+  assign cdata_want_o = in_exec && work_q.cdata_send && !work_q.opd_wait;
+  assign cdata_o = '{
+          agent: agent_t'(req_q.src),
+          txn_id: req_q.txn_id,
+          trk: Self,
+          dbuf: buf_q,
+          err: failed_q
+      };
+
+  assign wdone_want_o = in_exec && work_q.wdone_send;
+  assign wdone_o = '{slot: slot_t'(req_q.txn_id), err: 1'b1};
 
   assign dbuf_want_o = in_exec && work_q.buf_want;
   assign release_want_o = in_exec && buf_held_q && !work_left(work_q);
@@ -471,7 +575,10 @@ module nhn_tracker_entry
           grant: grant_q,
           dbuf_valid: in_exec && buf_held_q,
           dbuf: buf_q,
-          mem_to_buf: 1'b0
+          mem_to_buf: merge_op,
+          data_to_io: io_read,
+          atomic: atomic_op,
+          word: req_q.addr[5:3]
       };
 
   // allocation and decisions
@@ -494,9 +601,13 @@ module nhn_tracker_entry
 
   // events
   `NHN_ASSERT_NEVER(a_event_not_exec, (snp_done_i || dat_done_i || rd_done_i) && !in_exec)
-  `NHN_ASSERT_NEVER(a_data_no_buffer, dat_done_i && !buf_held_q)
-  `NHN_ASSERT_NEVER(a_home_data_no_buffer,
-                    snp_done_i && snp_sum_i.data_home && !buf_held_q && !work_q.buf_want)
+  `NHN_ASSERT_NEVER(a_data_no_buffer, dat_done_i && !buf_held_q && !io_read)
+  `NHN_ASSERT_NEVER(
+      a_home_data_no_buffer,
+      snp_done_i && snp_sum_i.data_home && !buf_held_q && !work_q.buf_want && !io_read)
+  `NHN_ASSERT_NEVER(a_operand_not_atomic, opd_done_i && !(in_exec && atomic_op))
+  `NHN_ASSERT_NEVER(a_alu_done_unwanted, alu_done_i && !work_q.alu_wait)
+  `NHN_ASSERT_NEVER(a_merge_read_no_buffer, in_exec && merge_op && work_q.rd_wait && !buf_held_q)
 
   // grants
   `NHN_ASSERT_NEVER(a_reent_unwanted, reent_gnt_i && !reent_want_o)
@@ -506,6 +617,9 @@ module nhn_tracker_entry
   `NHN_ASSERT_NEVER(a_wr_unwanted, wr_gnt_i && !wr_want_o)
   `NHN_ASSERT_NEVER(a_dbuf_unwanted, dbuf_gnt_i && !dbuf_want_o)
   `NHN_ASSERT_NEVER(a_release_unwanted, release_gnt_i && !release_want_o)
+  `NHN_ASSERT_NEVER(a_alu_unwanted, alu_gnt_i && !alu_want_o)
+  `NHN_ASSERT_NEVER(a_cdata_unwanted, cdata_gnt_i && !cdata_want_o)
+  `NHN_ASSERT_NEVER(a_wdone_unwanted, wdone_gnt_i && !wdone_want_o)
   `NHN_ASSERT_NEVER(a_free_while_busy, free_q && busy_o)
 
 endmodule

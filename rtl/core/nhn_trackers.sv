@@ -55,6 +55,17 @@ module nhn_trackers
     input  dbuf_t                                dbuf_idx_i,
     output logic                                 dbuf_release_o,
     output dbuf_t                                dbuf_release_idx_o,
+    // atomics: shared ALU and CompData
+    output logic                                 alu_valid_o,
+    output alu_req_t                             alu_o,
+    input  logic                                 alu_ready_i,
+    output logic                                 cdata_valid_o,
+    output cdata_req_t                           cdata_o,
+    input  logic                                 cdata_ready_i,
+    // I/O write whose memory write was suppressed
+    output logic                                 wdone_valid_o,
+    output io_wdone_t                            wdone_o,
+    input  logic                                 wdone_ready_i,
     // events
     input  trk_mask_t                            snp_done_i,
     input  snp_sum_t   [NumTrackers-1:0]         snp_sum_i,
@@ -64,6 +75,8 @@ module nhn_trackers
     input  trk_mask_t                            dat_write_i,
     input  trk_mask_t                            rd_done_i,
     input  trk_mask_t                            rd_err_i,
+    input  trk_mask_t                            opd_done_i,
+    input  trk_mask_t                            alu_done_i,
     // protocol errors found here
     output logic                                 err_valid_o,
     output err_t                                 err_o
@@ -109,6 +122,15 @@ module nhn_trackers
   trk_mask_t                                    release_want;
   dbuf_t        [NumTrackers-1:0]               release_idx;
   trk_mask_t                                    release_gnt;
+  trk_mask_t                                    alu_want;
+  alu_req_t     [NumTrackers-1:0]               alu_offer;
+  trk_mask_t                                    alu_gnt;
+  trk_mask_t                                    cdata_want;
+  cdata_req_t   [NumTrackers-1:0]               cdata_offer;
+  trk_mask_t                                    cdata_gnt;
+  trk_mask_t                                    wdone_want;
+  io_wdone_t    [NumTrackers-1:0]               wdone_offer;
+  trk_mask_t                                    wdone_gnt;
 
   // broadcasts
   logic                                         act_pred_gone;
@@ -167,6 +189,9 @@ module nhn_trackers
         .dat_done_i          (dat_done_i[trk]),
         .dat_write_i         (dat_write_i[trk]),
         .rd_done_i           (rd_done_i[trk]),
+        .rd_err_i            (rd_err_i[trk]),
+        .opd_done_i          (opd_done_i[trk]),
+        .alu_done_i          (alu_done_i[trk]),
         .reent_gnt_i         (reent_gnt[trk]),
         .ar_gnt_i            (ar_gnt[trk]),
         .snp_gnt_i           (snp_gnt[trk]),
@@ -175,6 +200,9 @@ module nhn_trackers
         .dbuf_gnt_i          (dbuf_gnt[trk]),
         .dbuf_idx_i          (dbuf_idx_i),
         .release_gnt_i       (release_gnt[trk]),
+        .alu_gnt_i           (alu_gnt[trk]),
+        .cdata_gnt_i         (cdata_gnt[trk]),
+        .wdone_gnt_i         (wdone_gnt[trk]),
         .reent_want_o        (reent_want[trk]),
         .reent_o             (reent_offer[trk]),
         .ar_want_o           (ar_want[trk]),
@@ -187,6 +215,12 @@ module nhn_trackers
         .dbuf_want_o         (dbuf_want[trk]),
         .release_want_o      (release_want[trk]),
         .release_idx_o       (release_idx[trk]),
+        .alu_want_o          (alu_want[trk]),
+        .alu_o               (alu_offer[trk]),
+        .cdata_want_o        (cdata_want[trk]),
+        .cdata_o             (cdata_offer[trk]),
+        .wdone_want_o        (wdone_want[trk]),
+        .wdone_o             (wdone_offer[trk]),
         .busy_o              (busy[trk]),
         .drain_o             (draining[trk]),
         .evict_o             (evict[trk]),
@@ -283,6 +317,50 @@ module nhn_trackers
       .gnt_o  (rsp_gnt)
   );
 
+  // atomics to the shared ALU
+  nhn_trk_issue #(
+      .Width  (NumTrackers),
+      .offer_t(alu_req_t)
+  ) u_alu (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .want_i (alu_want),
+      .offer_i(alu_offer),
+      .valid_o(alu_valid_o),
+      .offer_o(alu_o),
+      .ready_i(alu_ready_i),
+      .gnt_o  (alu_gnt)
+  );
+
+  // atomic completions
+  nhn_trk_issue #(
+      .Width  (NumTrackers),
+      .offer_t(cdata_req_t)
+  ) u_cdata (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .want_i (cdata_want),
+      .offer_i(cdata_offer),
+      .valid_o(cdata_valid_o),
+      .offer_o(cdata_o),
+      .ready_i(cdata_ready_i),
+      .gnt_o  (cdata_gnt)
+  );
+
+  // suppressed I/O writes
+  nhn_trk_issue #(
+      .Width  (NumTrackers),
+      .offer_t(io_wdone_t)
+  ) u_wdone (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .want_i (wdone_want),
+      .offer_i(wdone_offer),
+      .valid_o(wdone_valid_o),
+      .offer_o(wdone_o),
+      .ready_i(wdone_ready_i),
+      .gnt_o  (wdone_gnt)
+  );
 
   // deferred memory reads
   trk_mask_t ar_pick;
@@ -463,7 +541,9 @@ module nhn_trackers
   `NHN_ASSERT_NEVER(
       a_alloc_twice,
       alloc_valid_i && act_valid_i && act_i.evict_valid && (act_i.evict_trk == alloc_trk_i))
-  `NHN_ASSERT_NEVER(a_event_idle, ((snp_done_i | dat_done_i | rd_done_i | rd_err_i) & ~busy) != '0)
+  `NHN_ASSERT_NEVER(
+      a_event_idle,
+      ((snp_done_i | dat_done_i | rd_done_i | rd_err_i | opd_done_i | alu_done_i) & ~busy) != '0)
   `NHN_ASSERT_NEVER(a_rd_err_without_done, (rd_err_i & ~rd_done_i) != '0)
   `NHN_ASSERT(
       a_chain_pred_live,

@@ -4,40 +4,43 @@ module nhn_write_track
   import nhn_cfg_pkg::*;
   import nhn_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
     // write requests
-    input  logic                 wr_valid_i,
-    input  wr_req_t              wr_i,
-    output logic                 wr_ready_o,
+    input  logic                   wr_valid_i,
+    input  wr_req_t                wr_i,
+    output logic                   wr_ready_o,
     // read-after-write lookup for a read entering the memory port
-    input  line_t                lookup_line_i,
-    output logic                 lookup_hit_o,
-    output wt_t                  lookup_entry_o,
-    output logic                 lookup_freeing_o,
+    input  line_t                  lookup_line_i,
+    output logic                   lookup_hit_o,
+    output wt_t                    lookup_entry_o,
+    output logic                   lookup_freeing_o,
     // AXI4 manager AW
-    output logic                 m_axi_awvalid_o,
-    input  logic                 m_axi_awready_i,
-    output logic    [AxiIdW-1:0] m_axi_awid_o,
-    output addr_t                m_axi_awaddr_o,
-    output logic    [       7:0] m_axi_awlen_o,
-    output logic    [       2:0] m_axi_awsize_o,
-    output logic    [       1:0] m_axi_awburst_o,
+    output logic                   m_axi_awvalid_o,
+    input  logic                   m_axi_awready_i,
+    output logic      [AxiIdW-1:0] m_axi_awid_o,
+    output addr_t                  m_axi_awaddr_o,
+    output logic      [       7:0] m_axi_awlen_o,
+    output logic      [       2:0] m_axi_awsize_o,
+    output logic      [       1:0] m_axi_awburst_o,
     // W sequencing, in AW order
-    input  logic                 wq_ready_i,
-    output logic                 wq_push_o,
-    output dbuf_t                wq_dbuf_o,
+    input  logic                   wq_ready_i,
+    output logic                   wq_push_o,
+    output wr_src_t                wq_src_o,
     // AXI4 manager B
-    input  logic                 m_axi_bvalid_i,
-    output logic                 m_axi_bready_o,
-    input  logic    [AxiIdW-1:0] m_axi_bid_i,
-    input  logic    [       1:0] m_axi_bresp_i,
+    input  logic                   m_axi_bvalid_i,
+    output logic                   m_axi_bready_o,
+    input  logic      [AxiIdW-1:0] m_axi_bid_i,
+    input  logic      [       1:0] m_axi_bresp_i,
     // entry freed by B
-    output logic                 free_valid_o,
-    output wt_t                  free_entry_o,
-    output logic    [     WtW:0] count_o,
-    output logic                 err_valid_o,
-    output err_t                 err_o
+    output logic                   free_valid_o,
+    output wt_t                    free_entry_o,
+    output logic      [     WtW:0] count_o,
+    // B of an I/O write, returned with its slot
+    output logic                   io_wdone_valid_o,
+    output io_wdone_t              io_wdone_o,
+    output logic                   err_valid_o,
+    output err_t                   err_o
 );
 
   typedef logic [NumWriteTrack-1:0] wt_mask_t;
@@ -50,7 +53,7 @@ module nhn_write_track
   wt_mask_t         succ_valid_q;
   wt_t              succ_q          [NumWriteTrack];
   line_t            line_q          [NumWriteTrack];
-  dbuf_t            dbuf_q          [NumWriteTrack];
+  wr_src_t          src_q           [NumWriteTrack];
   logic     [WtW:0] count_q;
 
   // allocation
@@ -167,7 +170,7 @@ module nhn_write_track
   );
 
   assign wq_push_o = aw_load;
-  assign wq_dbuf_o = dbuf_q[aw_idx];
+  assign wq_src_o  = src_q[aw_idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,7 +230,7 @@ module nhn_write_track
   always_ff @(posedge clk_i) begin
     if (accept) begin
       line_q[alloc_idx] <= wr_i.line;
-      dbuf_q[alloc_idx] <= wr_i.dbuf;
+      src_q[alloc_idx]  <= wr_i.src;
       if (wr_after) begin
         succ_q[wr_pred] <= alloc_idx;
       end
@@ -236,20 +239,31 @@ module nhn_write_track
 
   assign count_o = count_q;
 
-  // write errors
+  // write errors, and the B of an I/O write back to its slot
+  logic      io_wdone_valid_q;
+  io_wdone_t io_wdone_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_q       <= '0;
+      err_valid_q      <= 1'b0;
+      err_q            <= '0;
+      io_wdone_valid_q <= 1'b0;
+      io_wdone_q       <= '0;
     end else begin
-      err_valid_q <= b_ok && (m_axi_bresp_i != 2'b00);
+      err_valid_q      <= b_ok && (m_axi_bresp_i != 2'b00);
+      io_wdone_valid_q <= b_ok && src_q[b_entry].io;
       if (b_ok) begin
-        err_q.kind <= ERR_MEM_WRITE;
-        err_q.src  <= '0;
-        err_q.addr <= {line_q[b_entry], LineOffW'(0)};
+        err_q.kind      <= ERR_MEM_WRITE;
+        err_q.src       <= src_q[b_entry].io ? src_t'(IoSrc) : '0;
+        err_q.addr      <= {line_q[b_entry], LineOffW'(0)};
+        io_wdone_q.slot <= src_q[b_entry].slot;
+        io_wdone_q.err  <= (m_axi_bresp_i != 2'b00);
       end
     end
   end
+
+  assign io_wdone_valid_o = io_wdone_valid_q;
+  assign io_wdone_o = io_wdone_q;
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;

@@ -331,11 +331,19 @@ package nhn_pkg;
     rspo_flit_t flit;
   } rspo_req_t;
 
+  // source of a memory write: data buffer, I/O slot bytes, or both merged by strobe
+  typedef struct packed {
+    logic  buf_valid;
+    dbuf_t dbuf;
+    logic  io;
+    slot_t slot;
+  } wr_src_t;
+
   // memory write request from a tracker
   typedef struct packed {
-    trk_t  trk;
-    line_t line;
-    dbuf_t dbuf;
+    trk_t    trk;
+    line_t   line;
+    wr_src_t src;
   } wr_req_t;
 
   // one RSP_IN flit taken this cycle
@@ -344,14 +352,17 @@ package nhn_pkg;
     rspi_flit_t flit;
   } rsp_lane_t;
 
-  // per-tracker fields the data path needs to route memory data
+  // per-tracker fields the data path needs to route memory and snoop data
   typedef struct packed {
-    src_t    src;
-    txn_t    txn_id;
-    cstate_e grant;
-    logic    dbuf_valid;
-    dbuf_t   dbuf;
-    logic    mem_to_buf;
+    src_t       src;
+    txn_t       txn_id;
+    cstate_e    grant;
+    logic       dbuf_valid;
+    dbuf_t      dbuf;
+    logic       mem_to_buf;
+    logic       data_to_io;
+    logic       atomic;
+    logic [2:0] word;
   } trk_route_t;
 
   // home to I/O port: read data of a line operation, beat 0 first

@@ -28,13 +28,36 @@ package nhn_trk_pkg;
     logic wr_need;
     logic dbid_send;
     logic comp_send;
+    logic opd_wait;
+    logic merging;
+    logic alu_wait;
+    logic cdata_send;
+    logic wdone_send;
   } trk_work_t;
 
   function automatic logic work_left(trk_work_t work);
     return work.snp_wait || work.snp_send || work.ar_check || work.ar_send || work.rd_wait ||
         work.ack_wait || work.buf_want || (work.data_want && !work.data_seen) || work.wr_need ||
-        work.dbid_send || work.comp_send;
+        work.dbid_send || work.comp_send || work.opd_wait || work.merging || work.alu_wait ||
+        work.cdata_send || work.wdone_send;
   endfunction
+
+  // atomic operation handed to the shared ALU
+  typedef struct packed {
+    trk_t       trk;
+    dbuf_t      dbuf;
+    req_op_e    op;
+    logic [2:0] word;
+  } alu_req_t;
+
+  // CompData of an atomic, with the old value taken from its buffer's operand store
+  typedef struct packed {
+    agent_t agent;
+    txn_t   txn_id;
+    trk_t   trk;
+    dbuf_t  dbuf;
+    logic   err;
+  } cdata_req_t;
 
   // re-entry offered to P0
   typedef struct packed {

@@ -3,6 +3,7 @@
 module nhn_top
   import nhn_cfg_pkg::*;
   import nhn_pkg::*;
+  import nhn_trk_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -223,6 +224,30 @@ module nhn_top
   logic                                  trk_dbuf_release;
   dbuf_t                                 trk_dbuf_release_idx;
   logic        [        DbufW:0]         dbuf_count;
+  trk_mask_t                             opd_done;
+
+  // atomics
+  logic                                  alu_valid;
+  alu_req_t                              alu_req;
+  logic                                  alu_ready;
+  trk_mask_t                             alu_done;
+  logic                                  cdata_valid;
+  cdata_req_t                            cdata_req;
+  logic                                  cdata_ready;
+
+  // home side of the I/O line operations
+  logic                                  io_wd_rd;
+  slot_t                                 io_wd_slot;
+  logic                                  io_wd_beat;
+  beat_t                                 io_wd_data;
+  beat_strb_t                            io_wd_strb;
+  logic                                  io_rdata_valid;
+  io_rdata_t                             io_rdata;
+  logic                                  io_wdone_valid;
+  io_wdone_t                             io_wdone;
+  logic                                  trk_wdone_valid;
+  io_wdone_t                             trk_wdone;
+  logic                                  trk_wdone_ready;
 
   // errors
   logic                                  ingress_err_valid;
@@ -361,6 +386,15 @@ module nhn_top
       .dbuf_idx_i        (trk_dbuf_idx),
       .dbuf_release_o    (trk_dbuf_release),
       .dbuf_release_idx_o(trk_dbuf_release_idx),
+      .alu_valid_o       (alu_valid),
+      .alu_o             (alu_req),
+      .alu_ready_i       (alu_ready),
+      .cdata_valid_o     (cdata_valid),
+      .cdata_o           (cdata_req),
+      .cdata_ready_i     (cdata_ready),
+      .wdone_valid_o     (trk_wdone_valid),
+      .wdone_o           (trk_wdone),
+      .wdone_ready_i     (trk_wdone_ready),
       .snp_done_i        (snp_done),
       .snp_sum_i         (snp_sum),
       .ack_valid_i       (ack_valid),
@@ -369,6 +403,8 @@ module nhn_top
       .dat_write_i       (dat_write),
       .rd_done_i         (rd_done),
       .rd_err_i          (rd_err),
+      .opd_done_i        (opd_done),
+      .alu_done_i        (alu_done),
       .err_valid_o       (trk_err_valid),
       .err_o             (trk_err)
   );
@@ -455,6 +491,16 @@ module nhn_top
       .dat_write_o           (dat_write),
       .rd_done_o             (rd_done),
       .rd_err_o              (rd_err),
+      .opd_done_o            (opd_done),
+      .alu_valid_i           (alu_valid),
+      .alu_i                 (alu_req),
+      .alu_ready_o           (alu_ready),
+      .alu_done_o            (alu_done),
+      .cdata_valid_i         (cdata_valid),
+      .cdata_i               (cdata_req),
+      .cdata_ready_o         (cdata_ready),
+      .io_rdata_valid_o      (io_rdata_valid),
+      .io_rdata_o            (io_rdata),
       .dbuf_avail_o          (dbuf_avail),
       .dbuf_next_o           (dbuf_next),
       .p4_dbuf_alloc_i       (p4_dbuf_alloc),
@@ -492,6 +538,16 @@ module nhn_top
       .wbuf_rd_data_i    (wbuf_rd_data),
       .wbuf_release_o    (wbuf_release),
       .wbuf_release_idx_o(wbuf_release_idx),
+      .io_wd_rd_o        (io_wd_rd),
+      .io_wd_slot_o      (io_wd_slot),
+      .io_wd_beat_o      (io_wd_beat),
+      .io_wd_data_i      (io_wd_data),
+      .io_wd_strb_i      (io_wd_strb),
+      .trk_wdone_valid_i (trk_wdone_valid),
+      .trk_wdone_i       (trk_wdone),
+      .trk_wdone_ready_o (trk_wdone_ready),
+      .io_wdone_valid_o  (io_wdone_valid),
+      .io_wdone_o        (io_wdone),
       .m_axi_arvalid_o   (m_axi_arvalid_o),
       .m_axi_arready_i   (m_axi_arready_i),
       .m_axi_arid_o      (m_axi_arid_o),
@@ -538,5 +594,14 @@ module nhn_top
   assign apb_prdata_o    = '0;
   assign apb_pslverr_o   = apb_psel_i;
   assign irq_o           = 1'b0;
+
+  // I/O port side of the line operations, tied off until the port is built
+  logic unused_io_port;
+
+  assign io_wd_data = '0;
+  assign io_wd_strb = '0;
+  assign unused_io_port = ^{
+    io_wd_rd, io_wd_slot, io_wd_beat, io_rdata_valid, io_rdata, io_wdone_valid, io_wdone
+  };
 
 endmodule
