@@ -56,9 +56,14 @@ for the proofs only.
   error completion and changes no state; a bad response or data flit is dropped.
 - AXI4 memory port with read-after-write and write-after-write ordering by line and a
   write-tracking table of 64 or 16 entries.
+- Far atomics (load-add, swap, compare-swap, signed and unsigned max and min) on a
+  64-bit word, executed at home after every other copy is invalidated, with a shared
+  three-stage ALU and the new word put in place as the line is written to memory.
+- Home side of the I/O line operations: reads that snoop an owner with SnpOnce and pass
+  its data or memory data straight to the port, full-line writes without a memory read,
+  and partial writes merged by byte strobe into owner or memory data on the way to W.
 
-Not built yet: far atomics (an atomic request invalidates the other copies but is not
-answered), the AXI4 I/O-coherent port (held idle: it accepts nothing), the APB registers
+Not built yet: the AXI4 I/O-coherent port (held idle: it accepts nothing), the APB registers
 with the error log, counters and interrupt (every APB access completes at once with
 PSLVERR and the interrupt stays low), and agent connect and disconnect (every agent is
 connected from reset).
@@ -109,8 +114,8 @@ miss back-invalidates and every fill sends an Evict.
 
 With the SF full the small build keeps 15.0 of its 16 trackers busy, 0.45 of them
 evicting, at 0.17 pipeline passes per cycle; the small build's SF-full figures have
-almost no margin. Of the 30 rows of dv/mutants.tsv, 27 are killed by their named tests and run in CI
-(`make mutants MUTANTS_ARGS=--ci`), 2 are waived as equivalent with the reason in the
+almost no margin. Of the 30 rows of dv/mutants.tsv, 28 are killed by their named tests and run in CI
+(`make mutants MUTANTS_ARGS=--ci`), 1 is waived as equivalent with the reason in the
 table, and 1 (M14) survived every large-build top-level test it was run against. `make model` passes both
 models (results in doc/models.rst). `make lint` and `make elab` pass on the large, small
 and formal builds and the two shipped builds respectively.
@@ -136,7 +141,7 @@ Each line names what fails or is missing and why.
 - The SymbiYosys proofs, coverage collection and the gate-level check are not written
   yet; CI runs lint, test, elab and the mutants.
 - `.ci/run` took 18 minutes on an 8-core machine (four jobs), 16 of them building and
-  running the 27 CI mutants one Verilator build each, against an aim of ten minutes.
+  running the 28 CI mutants one Verilator build each, against an aim of ten minutes.
   On a 2-core machine it will take longer.
 - nhn_ingress holds about 630 lines of logic, past the 600-line split guideline, and
   repeats its class-selection loop for offers and grants.
