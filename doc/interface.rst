@@ -770,7 +770,8 @@ Requests that meet
    * - Data buffers
      - A transaction takes its buffer before it sends CompDBIDResp or a snoop that
        can return data to the home, so inbound data is always sunk. Transactions
-       wait for a free buffer in no fixed order.
+       wait for a free buffer in no fixed order. An I/O read takes no buffer,
+       because data returned by its SnpOnce passes straight to the I/O port.
    * - Write-tracking entries
      - A memory write and a later read or write of the same line are performed in
        that order at the AXI port. A write to a different line may pass.

@@ -118,7 +118,9 @@ module nhn_atomic
   logic   [63:0] out_old_q;
   logic          out_accept;
 
-  assign cdata_ready_o = !out_busy_q || (out_beat_q && out_take_i);
+  // a new request waits for the engine to empty, which keeps the DAT_OUT arbitration out of the
+  // trackers' grant path
+  assign cdata_ready_o = !out_busy_q;
   assign out_accept = cdata_valid_i && cdata_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
