@@ -2392,6 +2392,39 @@ package nhn_tb_test_pkg;
       expect_no_report("shared counter");
     endtask
 
+    // each operation on corner values: a swap sets the old word, and the next swap returns the
+    // result, so every result is checked against the model
+    task test_atomic_corners();
+      nhn_tb_txn txns[$];
+      nhn_tb_txn txn;
+      req_op_e ops[6] = '{REQ_ATOMIC_ADD, REQ_ATOMIC_COMPARE, REQ_ATOMIC_SMAX, REQ_ATOMIC_SMIN,
+                          REQ_ATOMIC_UMAX, REQ_ATOMIC_UMIN};
+      logic [63:0] corners[5] = '{64'h0, 64'h1, 64'h7fff_ffff_ffff_ffff, 64'h8000_0000_0000_0000,
+                                  64'hffff_ffff_ffff_ffff};
+      wait_init();
+      mark_errors();
+      foreach (corners[i]) begin
+        foreach (corners[j]) begin
+          foreach (ops[k]) begin
+            txns.push_back(env.agents[k%NumAgents].atomic(REQ_ATOMIC_SWAP, line_at(100 + k, 2),
+                                                           3'(k), corners[i]));
+          end
+          foreach (txns[n]) wait_done(txns[n]);
+          txns.delete();
+          foreach (ops[k]) begin
+            logic [63:0] operand = (ops[k] == REQ_ATOMIC_COMPARE) ? ~corners[j] : corners[j];
+            txns.push_back(env.agents[k%NumAgents].atomic(ops[k], line_at(100 + k, 2), 3'(k),
+                                                           operand, corners[j]));
+          end
+          foreach (txns[n]) wait_done(txns[n]);
+          txns.delete();
+        end
+      end
+      foreach (ops[k]) run(NumAgents - 1, REQ_READ_SHARED, line_at(100 + k, 2), txn);
+      finish_traffic();
+      expect_no_report("atomics on corner values");
+    endtask
+
     // peeks at the error reports inside the home
     task test_atomic_err();
       nhn_tb_txn txn;
@@ -2460,6 +2493,7 @@ package nhn_tb_test_pkg;
         "atomic_dirty_coarse": test_atomic_dirty_coarse();
         "atomic_counter": test_atomic_counter();
         "atomic_err": test_atomic_err();
+        "atomic_corners": test_atomic_corners();
         default: begin
           if (name.len() > 5 && name.substr(0, 4) == "tput_") test_tput(name);
           else fail($sformatf("unknown test %s", name));

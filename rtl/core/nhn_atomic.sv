@@ -5,39 +5,40 @@ module nhn_atomic
   import nhn_pkg::*;
   import nhn_trk_pkg::*;
 (
-    input  logic              clk_i,
-    input  logic              rst_ni,
+    input  logic               clk_i,
+    input  logic               rst_ni,
     // operand message and the old word, written as they enter the data buffer
-    input  logic              operand_we_i,
-    input  dbuf_t             operand_idx_i,
-    input  logic              operand_beat_i,
-    input  logic       [63:0] operand_data_i,
-    input  logic              old_we_i,
-    input  dbuf_t             old_idx_i,
-    input  logic       [63:0] old_data_i,
+    input  logic               operand_we_i,
+    input  dbuf_t              operand_idx_i,
+    input  logic               operand_beat_i,
+    input  logic        [63:0] operand_data_i,
+    input  logic               old_we_i,
+    input  dbuf_t              old_idx_i,
+    input  logic        [63:0] old_data_i,
     // a buffer taken for a new transaction
-    input  logic              take_i,
-    input  dbuf_t             take_idx_i,
+    input  logic               take_i,
+    input  dbuf_t              take_idx_i,
     // ALU requests from the trackers
-    input  logic              alu_valid_i,
-    input  alu_req_t          alu_i,
-    output logic              alu_ready_o,
-    output trk_mask_t         alu_done_o,
+    input  logic               alu_valid_i,
+    input  alu_req_t           alu_i,
+    output logic               alu_ready_o,
+    output trk_mask_t          alu_done_o,
     // CompData requests from the trackers
-    input  logic              cdata_valid_i,
-    input  cdata_req_t        cdata_i,
-    output logic              cdata_ready_o,
-    // CompData beats toward DAT_OUT
-    output logic              out_valid_o,
-    output agent_t            out_agent_o,
-    output dato_flit_t        out_flit_o,
-    input  logic              out_take_i,
+    input  logic               cdata_valid_i,
+    input  cdata_req_t         cdata_i,
+    output logic               cdata_ready_o,
+    // CompData beats toward DAT_OUT, and the agents that hold a DAT_OUT credit
+    input  agent_mask_t        credit_i,
+    output logic               out_valid_o,
+    output agent_t             out_agent_o,
+    output dato_flit_t         out_flit_o,
+    input  logic               out_take_i,
     // data buffer reads, with the new word put in place of the old one
-    input  logic              rd_i,
-    input  dbuf_t             ridx_i,
-    input  logic              rbeat_i,
-    input  beat_t             rdata_i,
-    output beat_t             rdata_o
+    input  logic               rd_i,
+    input  dbuf_t              ridx_i,
+    input  logic               rbeat_i,
+    input  beat_t              rdata_i,
+    output beat_t              rdata_o
 );
 
   typedef struct packed {
@@ -118,9 +119,9 @@ module nhn_atomic
   logic   [63:0] out_old_q;
   logic          out_accept;
 
-  // a new request waits for the engine to empty, which keeps the DAT_OUT arbitration out of the
-  // trackers' grant path
-  assign cdata_ready_o = !out_busy_q;
+  // A request is taken only by an empty engine and only for an agent that holds a DAT_OUT credit,
+  // so an agent that keeps its credits back does not hold up the CompData of the others.
+  assign cdata_ready_o = !out_busy_q && credit_i[cdata_i.agent];
   assign out_accept = cdata_valid_i && cdata_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -487,6 +487,7 @@ module nhn_data_path
       .cdata_valid_i (cdata_valid_i),
       .cdata_i       (cdata_i),
       .cdata_ready_o (cdata_ready_o),
+      .credit_i      (out_has_credit),
       .out_valid_o   (atm_valid),
       .out_agent_o   (atm_agent),
       .out_flit_o    (atm_flit),

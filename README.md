@@ -128,9 +128,12 @@ Each line names what fails or is missing and why.
   frees in the cycle the successor chains) survives every test: only a chain behind an
   eviction tracker that frees in that cycle, followed by a victim choice in the same set
   within a few cycles, can tell it apart. A directed test for it is still to be written.
-- Far atomics, the I/O-coherent port, the register unit and agent connect and
-  disconnect are not built. Their rules are in doc/interface.rst and their review cases
-  (R3, R5 for atomics, R6 to R8, S2, S4, S5) have planned tests only.
+- The I/O-coherent port, the register unit and agent connect and disconnect are not
+  built. Their rules are in doc/interface.rst and their review cases (R3, R6, R7, R8 for
+  the I/O port, S2, S4, S5) have planned tests only. The home side of the I/O line
+  operations is built but is exercised only through the port.
+- The random tests do not yet mix atomics into their traffic, and the atomic results
+  are checked only by the directed atomic tests.
 - The error reports are checked white-box by the testbench, because the register unit
   that logs them is not built. Each unit reports at most one error per cycle, so
   simultaneous errors from several agents are not all reported.
