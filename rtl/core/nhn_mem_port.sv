@@ -68,7 +68,8 @@ module nhn_mem_port
     output logic       [          WtW:0] wt_count_o,
     // memory errors
     output logic                         err_valid_o,
-    output err_t                         err_o
+    output err_t                         err_o,
+    output err_num_t                     err_num_o
 );
 
   localparam int unsigned WqDepth = 4;
@@ -171,8 +172,11 @@ module nhn_mem_port
       .err_o           (err_o)
   );
 
+  // one B per cycle, so at most one error
+  assign err_num_o = err_num_t'(err_valid_o);
+
   // AR selection: a held request, then pending reads, then the entering read
-  assign eligible = pending_q & ~waiting_q;
+  assign eligible  = pending_q & ~waiting_q;
 
   nhn_rr_arb #(
       .Width(NumTrackers)
