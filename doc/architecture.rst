@@ -113,7 +113,9 @@ predecessor frees after P3 has decided CHAIN, the pass is woken in its P4 cycle
 and re-enters as WAKE.
 
 A woken successor keeps its predecessor's way pin until its own pass has
-decided, so the line cannot be evicted between the wake and the re-entry.
+decided, so the line cannot be evicted between the wake and the re-entry. The
+pin is shown under the successor already in the cycle its predecessor frees,
+because a pass whose P2 falls in that cycle would otherwise see the way unpinned.
 
 Only new passes look for a chain tail. A re-entry (WAKE or REPLAY) is already
 the oldest transaction on its line, and every other live tracker on the line is

@@ -265,8 +265,15 @@ module nhn_trackers
     end
   end
 
-  assign trk_way_valid_o = busy & pin_valid;
-  assign trk_way_o = pin_way;
+  // A chained successor takes its predecessor's pin in the cycle after the predecessor frees, so in
+  // the free cycle the pin is shown under the successor. Otherwise a pass whose P2 falls in that
+  // cycle sees the way unpinned and can choose it as the victim.
+  for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_pin_view
+    logic take_over;
+    assign take_over = (phase[trk] == TRK_CHAIN) && free_pulse[pred[trk]];
+    assign trk_way_valid_o[trk] = busy[trk] && (pin_valid[trk] || (take_over && pin_valid[pred[trk]]));
+    assign trk_way_o[trk] = take_over ? pin_way[pred[trk]] : pin_way[trk];
+  end
   assign trk_has_succ_o = busy & has_succ;
   assign trk_free_o = free_pulse;
 
