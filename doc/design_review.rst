@@ -62,8 +62,9 @@ the model results document.
        completes only after that.
      - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW
        backpressure, then a read of the line), ``large/r5_io_write_held`` and
-       ``small/r5_io_write_held`` for an I/O write, and ``large/atomic_counter_held`` and
-       ``small/atomic_counter_held`` (every agent adds to one counter while AW is held)
+       ``small/r5_io_write_held`` for an I/O write, and ``large/atomic_counter_held``,
+       ``small/atomic_counter_held``, ``large/atomic_counter`` and ``small/atomic_counter``
+       (every agent adds to one counter while AW is held)
    * - R6
      - A retried WriteBackFull loses its grant when the agent is disconnected,
        the sweep removes the agent, and a later read returns stale memory.
@@ -86,9 +87,9 @@ the model results document.
      - An R error in a merge or atomic suppresses the write and returns the
        error, and is logged.
      - ``large/io_err_mem_read``, ``small/io_err_mem_read`` for the I/O port, and
-       ``large/atomic_mem_error``, ``small/atomic_mem_error`` and ``random_atomic_err``
-       in both builds for atomics. A read error carried in CompData is exercised by
-       ``random_err``
+       ``large/atomic_mem_error``, ``small/atomic_mem_error``, ``large/atomic_err``,
+       ``small/atomic_err`` and ``random_atomic_err`` in both builds for atomics. A read
+       error carried in CompData is exercised by ``random_err``
    * - R9
      - Once the SF is full every miss evicts. Two reserved eviction trackers and
        Evicts holding trackers cap the rate well below target.

@@ -60,6 +60,12 @@ for the proofs only.
   per-ID order, and answers the bursts it does not serve with SLVERR.
 - AXI4 memory port with read-after-write and write-after-write ordering by line and a
   write-tracking table of 64 or 16 entries.
+- Far atomics (load-add, swap, compare-swap, signed and unsigned max and min) on a
+  64-bit word, executed at home after every other copy is invalidated, with a shared
+  three-stage ALU and the new word put in place as the line is written to memory.
+- Home side of the I/O line operations: reads that snoop an owner with SnpOnce and pass
+  its data or memory data straight to the port, full-line writes without a memory read,
+  and partial writes merged by byte strobe into owner or memory data on the way to W.
 
 - APB registers for build identification, connection control and status, class
   reservations and aging thresholds, with an error log that keeps the first error's
@@ -70,9 +76,7 @@ for the proofs only.
   request pipeline between other passes, the agent leaves every new snoop target set
   and its snoops drain, and only then are its credits cleared on both sides.
 
-Not built yet: far atomics (an atomic request invalidates the other copies but is not
-answered) and the home side of the I/O line operations (the I/O port accepts bursts and
-sends line operations to the ingress, but no tracker serves them yet).
+All units of the requirements are built.
 
 ## Documents
 
@@ -211,9 +215,6 @@ Each line names what fails or is missing and why.
   within a few cycles, can tell it apart. The directed test `chain_behind_freeing_eviction`
   builds that chain, with the eviction's snoop response swept across the successor's chain
   cycle and a miss to the same set right behind it, and M14 survives it too (large build).
-- Far atomics and the home side of the I/O line operations are not built. Their rules are in
-  doc/interface.rst and their review cases (R3, R5 for atomics, R8, S2, S5) have
-  planned tests only.
 - The control unit is tested by its own bench (registers, error log, connect and
   disconnect sequencing against a modelled pipeline and activity). Top-level tests of
   disconnect with the SF sweep, review cases R6, R7 and S4, are still to run.
