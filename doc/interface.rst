@@ -704,7 +704,7 @@ Requests that meet
 
    * - Case
      - Outcome
-   * - Two requests to one line
+   * - Two requests to one line from different agents
      - The second waits behind the first and executes, in arrival order at the
        request pipeline, when the first completes. It is never retried for this
        reason. The order between requests from different agents that arrive in
@@ -1065,8 +1065,16 @@ log is armed. Each unit that checks flits counts every error it finds in a cycle
 so errors of several agents in one cycle are all counted. An error reaches
 ``ERR_COUNT`` and ``IRQ_STATUS`` 3 cycles after the cycle in which it is found.
 Errors that depend on a transaction (``ERR_IDLE_TRK``, ``ERR_NOT_SNOOPED``,
-``ERR_BAD_ACK``) are found when the flit leaves its input buffer, and the others
-when the flit is at the port or the AXI response is taken.
+``ERR_BAD_ACK``) are found when the flit leaves its input buffer, ``ERR_SECOND_REQ``
+when the request leaves the request pipeline, and the others when the flit is at
+the port or the AXI response is taken.
+
+``ERR_SECOND_REQ`` is found when the earlier request holds a tracker. It is
+missed when the earlier request is an Evict completed without a tracker whose
+Comp has not yet been sent, and when the earlier request waits for its CompAck
+while the agent has any CompAck in its RSP_IN buffer. When both requests wait in
+the REQ buffer together, the one that reaches the pipeline second is refused,
+which can be the earlier one if it has the lower class.
 
 The logged source is the agent that sent the flit, the requester for
 ``ERR_MEM_READ`` (``NumAgents`` for the I/O port), and 0 for ``ERR_MEM_WRITE``. The

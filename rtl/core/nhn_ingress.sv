@@ -31,6 +31,10 @@ module nhn_ingress
     input  logic                                 evict_comp_valid_i,
     input  agent_t                               evict_comp_agent_i,
     input  agent_mask_t                          evict_comp_sent_i,
+    // second request to a line from one agent, refused at P4
+    input  logic                                 refuse_i,
+    input  src_t                                 refuse_src_i,
+    input  addr_t                                refuse_addr_i,
     // RetryAck and CreditGrant toward RSP_OUT
     output logic                                 retry_rsp_valid_o,
     output rspo_req_t                            retry_rsp_o,
@@ -611,7 +615,7 @@ module nhn_ingress
   assign req_credit_o    = credit_q;
   assign io_req_credit_o = io_credit_q;
 
-  // errors: the first of the cycle, agents before the I/O port, and how many
+  // errors: the first of the cycle, agents before the I/O port before the pipeline, and how many
   logic     err_valid_q;
   err_t     err_q;
   err_num_t err_num_q;
@@ -622,7 +626,13 @@ module nhn_ingress
   always_comb begin
     err_valid = 1'b0;
     err       = '0;
-    err_num   = err_num_t'(io_err != ERR_NONE);
+    err_num   = err_num_t'(io_err != ERR_NONE) + err_num_t'(refuse_i);
+    if (refuse_i) begin
+      err_valid = 1'b1;
+      err.kind  = ERR_SECOND_REQ;
+      err.src   = refuse_src_i;
+      err.addr  = refuse_addr_i;
+    end
     if (io_err != ERR_NONE) begin
       err_valid = 1'b1;
       err.kind  = io_err;

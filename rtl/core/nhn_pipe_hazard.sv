@@ -4,31 +4,41 @@ module nhn_pipe_hazard
   import nhn_cfg_pkg::*;
   import nhn_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // pass in P1
-    input  logic                        p1_valid_i,
-    input  line_t                       p1_line_i,
-    input  logic                        p1_has_trk_i,
-    input  trk_t                        p1_trk_i,
-    input  logic                        p1_may_chain_i,
+    input  logic                          p1_valid_i,
+    input  line_t                         p1_line_i,
+    input  logic                          p1_has_trk_i,
+    input  trk_t                          p1_trk_i,
+    input  logic                          p1_may_chain_i,
+    input  logic                          p1_from_agent_i,
+    input  src_t                          p1_src_i,
     // live trackers
-    input  trk_mask_t                   trk_busy_i,
-    input  line_t     [NumTrackers-1:0] trk_line_i,
-    input  trk_mask_t                   trk_way_valid_i,
-    input  way_t      [NumTrackers-1:0] trk_way_i,
-    input  trk_mask_t                   trk_has_succ_i,
-    input  trk_mask_t                   trk_free_i,
+    input  trk_mask_t                     trk_busy_i,
+    input  line_t       [NumTrackers-1:0] trk_line_i,
+    input  trk_mask_t                     trk_way_valid_i,
+    input  way_t        [NumTrackers-1:0] trk_way_i,
+    input  trk_mask_t                     trk_has_succ_i,
+    input  trk_mask_t                     trk_free_i,
+    input  src_t        [NumTrackers-1:0] trk_src_i,
+    input  trk_mask_t                     trk_open_i,
+    input  trk_mask_t                     trk_ack_wait_i,
+    // agents with a CompAck still in their RSP_IN buffer
+    input  agent_mask_t                   ack_held_i,
     // result for the pass in P3
-    output logic                        p3_chain_o,
-    output trk_t                        p3_pred_o,
-    output way_mask_t                   p3_pinned_o
+    output logic                          p3_chain_o,
+    output trk_t                          p3_pred_o,
+    output way_mask_t                     p3_pinned_o,
+    output logic                          p3_second_o
 );
 
   trk_mask_t own;
   trk_mask_t same_line;
   trk_mask_t same_set;
   set_t      p1_set;
+  trk_mask_t same_agent;
+  trk_mask_t ack_unsure;
 
   trk_mask_t p2_chain_q;
   trk_mask_t p2_pin_q;
@@ -36,6 +46,9 @@ module nhn_pipe_hazard
   trk_mask_t p2_pin;
   trk_t      p2_pred;
   way_mask_t p2_pinned;
+
+  trk_mask_t p2_second_q;
+  logic      p3_second_q;
 
   trk_mask_t p3_chain_q;
   trk_t      p3_pred_q;
@@ -47,8 +60,25 @@ module nhn_pipe_hazard
 
   always_comb begin
     for (int trk = 0; trk < NumTrackers; trk++) begin
-      same_line[trk] = trk_busy_i[trk] && (trk_line_i[trk] == p1_line_i);
-      same_set[trk]  = trk_busy_i[trk] && (line_set(trk_line_i[trk]) == p1_set);
+      same_line[trk]  = trk_busy_i[trk] && (trk_line_i[trk] == p1_line_i);
+      same_set[trk]   = trk_busy_i[trk] && (line_set(trk_line_i[trk]) == p1_set);
+      same_agent[trk] = (trk_src_i[trk] == p1_src_i);
+    end
+  end
+
+  // A legal request may follow its CompAck closely, and the CompAck can still sit in the RSP_IN
+  // buffer when the request reaches P1, so a tracker that only waits for that agent's CompAck is
+  // not counted while the agent has one buffered.
+  assign ack_unsure = trk_ack_wait_i & {NumTrackers{ack_held_i[agent_t'(p1_src_i)]}};
+
+  // second request from one agent to a line
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_second_q <= '0;
+    end else if (p1_valid_i && p1_may_chain_i && p1_from_agent_i) begin
+      p2_second_q <= same_line & same_agent & trk_open_i & ~ack_unsure & ~own;
+    end else begin
+      p2_second_q <= '0;
     end
   end
 
@@ -87,7 +117,9 @@ module nhn_pipe_hazard
       p3_chain_q  <= '0;
       p3_pred_q   <= '0;
       p3_pinned_q <= '0;
+      p3_second_q <= 1'b0;
     end else begin
+      p3_second_q <= (p2_second_q != '0);
       p3_chain_q  <= p2_chain;
       p3_pred_q   <= p2_pred;
       p3_pinned_q <= p2_pinned;
@@ -98,6 +130,7 @@ module nhn_pipe_hazard
   assign p3_chain_o  = |(p3_chain_q & ~trk_free_i);
   assign p3_pred_o   = p3_pred_q;
   assign p3_pinned_o = p3_pinned_q;
+  assign p3_second_o = p3_second_q;
 
   // checks
   `NHN_ASSERT_ONEHOT0(a_hazard_one_tail, p2_chain_q)

@@ -39,6 +39,10 @@ module nhn_req_pipe
     input  way_t        [NumTrackers-1:0] trk_way_i,
     input  trk_mask_t                     trk_has_succ_i,
     input  trk_mask_t                     trk_free_i,
+    input  src_t        [NumTrackers-1:0] trk_src_i,
+    input  trk_mask_t                     trk_open_i,
+    input  trk_mask_t                     trk_ack_wait_i,
+    input  agent_mask_t                   ack_held_i,
     // data buffer taken at P4
     input  logic                          dbuf_avail_i,
     input  dbuf_t                         dbuf_next_i,
@@ -59,6 +63,10 @@ module nhn_req_pipe
     output src_t                          evict_done_src_o,
     output logic        [   ReqSlotW-1:0] evict_done_slot_o,
     output logic                          evict_bounce_o,
+    // second request to a line from one agent, refused at P4
+    output logic                          refuse_o,
+    output src_t                          refuse_src_o,
+    output addr_t                         refuse_addr_o,
     // utilisation for the throughput report
     output logic                          pass_o
 );
@@ -107,6 +115,8 @@ module nhn_req_pipe
   sf_set_words_t                          p2_words;
   sf_set_words_t                          p3_words_q;
   logic                                   p3_chain;
+  logic                                   p3_second;
+  logic                                   p3_quiet;
   trk_t                                   p3_pred;
   way_mask_t                              p3_pinned;
   logic                                   p3_trackerless;
@@ -351,16 +361,26 @@ module nhn_req_pipe
       .p1_has_trk_i   (stage_has_trk_q[1]),
       .p1_trk_i       (stage_trk_q[1]),
       .p1_may_chain_i (stage_kind_q[1] == PIPE_NEW),
+      .p1_from_agent_i(stage_req_q[1].src < src_t'(NumAgents)),
+      .p1_src_i       (stage_req_q[1].src),
       .trk_busy_i     (trk_busy_i),
       .trk_line_i     (trk_line_i),
       .trk_way_valid_i(trk_way_valid_i),
       .trk_way_i      (trk_way_i),
       .trk_has_succ_i (trk_has_succ_i),
       .trk_free_i     (trk_free_i),
+      .trk_src_i      (trk_src_i),
+      .trk_open_i     (trk_open_i),
+      .trk_ack_wait_i (trk_ack_wait_i),
+      .ack_held_i     (ack_held_i),
       .p3_chain_o     (p3_chain),
       .p3_pred_o      (p3_pred),
-      .p3_pinned_o    (p3_pinned)
+      .p3_pinned_o    (p3_pinned),
+      .p3_second_o    (p3_second)
   );
+
+  // a refused pass is held quiet like a chained one
+  assign p3_quiet = p3_chain || p3_second;
 
   // P2 macro output register
   always_ff @(posedge clk_i) begin
@@ -378,7 +398,7 @@ module nhn_req_pipe
       .kind_i              (stage_kind_q[3]),
       .words_i             (p3_words_q),
       .connected_i         (connected_i),
-      .chain_i             (p3_chain),
+      .chain_i             (p3_quiet),
       .pinned_i            (p3_pinned),
       .evict_trk_ok_i      (free_any),
       .act_o               (decide_act),
@@ -407,14 +427,16 @@ module nhn_req_pipe
 
   always_comb begin
     p3_act = decide_act;
-    if (p3_chain) begin
+    if (p3_second) begin
+      p3_act = ACT_REFUSE;
+    end else if (p3_chain) begin
       p3_act = (p3_trackerless && !free_any) ? ACT_BOUNCE : ACT_CHAIN;
     end
   end
 
-  assign p3_take = stage_valid_q[3] && free_any &&
+  assign p3_take = stage_valid_q[3] && free_any && !p3_second &&
       (p3_chain ? p3_trackerless : (decide_evict_valid && (decide_act == ACT_EXECUTE)));
-  assign p3_sf_write = !p3_chain && decide_sf_write;
+  assign p3_sf_write = !p3_quiet && decide_sf_write;
 
   // sweep pass: the set is written back with the batch removed
   assign p3_walk = (stage_kind_q[3] == PIPE_WALK);
@@ -437,7 +459,7 @@ module nhn_req_pipe
     p3_decision.trk     = stage_has_trk_q[3] ? stage_trk_q[3] : free_high_idx;
     p3_decision.req     = stage_req_q[3];
     p3_decision.pred    = p3_pred;
-    if (!p3_chain) begin
+    if (!p3_quiet) begin
       p3_decision.way                = decide_way;
       p3_decision.way_valid          = decide_way_valid;
       p3_decision.snp_valid          = decide_snp_valid;
@@ -529,7 +551,7 @@ module nhn_req_pipe
   end
 
   // P4 tracker-less Evict
-  assign evict_comp_valid_o = p4_trackerless && (p4_act_q.act == ACT_COMPLETE);
+  assign evict_comp_valid_o = p4_trackerless && (p4_act_q.act inside {ACT_COMPLETE, ACT_REFUSE});
 
   always_comb begin
     evict_comp_o             = '0;
@@ -538,12 +560,17 @@ module nhn_req_pipe
     evict_comp_o.flit.txn_id = p4_act_q.req.txn_id;
     evict_comp_o.flit.grant  = CS_I;
     evict_comp_o.flit.qos    = p4_act_q.req.qos;
+    evict_comp_o.flit.err    = (p4_act_q.act == ACT_REFUSE);
   end
 
   assign evict_done_o = p4_trackerless;
   assign evict_done_src_o = p4_act_q.req.src;
   assign evict_done_slot_o = stage_slot_q[Stages];
   assign evict_bounce_o = p4_trackerless && (p4_act_q.act == ACT_BOUNCE);
+
+  assign refuse_o = stage_valid_q[Stages] && (p4_act_q.act == ACT_REFUSE);
+  assign refuse_src_o = p4_act_q.req.src;
+  assign refuse_addr_o = p4_act_q.req.addr;
 
   assign pass_o = stage_valid_q[Stages];
 
@@ -563,10 +590,10 @@ module nhn_req_pipe
   `NHN_ASSERT_NEVER(a_pipe_trackerless_op,
                     new_go && !new_needs_trk_i && (new_req_i.opcode != REQ_EVICT))
   `NHN_ASSERT_NEVER(a_pipe_trackerless_act,
-                    stage_valid_q[3] && p3_trackerless && !p3_chain && (decide_act != ACT_COMPLETE))
+                    stage_valid_q[3] && p3_trackerless && !p3_quiet && (decide_act != ACT_COMPLETE))
   `NHN_ASSERT_NEVER(
       a_pipe_evict_without_trk,
-      stage_valid_q[3] && !p3_chain && decide_evict_valid && (decide_act == ACT_EXECUTE) && !free_any)
+      stage_valid_q[3] && !p3_quiet && decide_evict_valid && (decide_act == ACT_EXECUTE) && !free_any)
   `NHN_ASSERT_NEVER(a_pipe_replay_untracked,
                     reent_go && (reent_kind_i == PIPE_REPLAY) && !replay_wait_q[reent_trk_i])
   `NHN_ASSERT_NEVER(a_pipe_reent_kind,

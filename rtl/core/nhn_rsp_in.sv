@@ -18,6 +18,8 @@ module nhn_rsp_in
     output logic        [ RspLanes-1:0] ack_valid_o,
     // flits of both lanes
     output rsp_lane_t   [ RspLanes-1:0] lane_o,
+    // agents with a CompAck in their buffer
+    output agent_mask_t                 ack_held_o,
     // protocol errors found here
     output logic                        err_valid_o,
     output err_t                        err_o,
@@ -92,6 +94,25 @@ module nhn_rsp_in
       end
     end
 
+    // CompAcks in the buffer
+    logic [SlotCountW-1:0] acks_q;
+    logic                  ack_push;
+    logic                  ack_pop;
+
+    assign ack_push = push[agent_idx] && (rspi_flit_i[agent_idx].opcode == RSPI_COMP_ACK);
+    assign ack_pop  = pop[agent_idx] && (buffer_flit[agent_idx].opcode == RSPI_COMP_ACK);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        acks_q <= '0;
+      end else begin
+        acks_q <= acks_q + SlotCountW'(ack_push) - SlotCountW'(ack_pop);
+      end
+    end
+
+    assign ack_held_o[agent_idx] = (acks_q != '0);
+
+    `NHN_ASSERT(a_rspi_acks_bounded, acks_q <= occupancy[agent_idx])
     `NHN_ASSERT(a_rspi_slots_bounded,
                 occupancy[agent_idx] + outstanding_q[agent_idx] <= SlotCountW'(RspInCredits))
     `NHN_ASSERT_NEVER(a_rspi_push_full, push[agent_idx] && buffer_full[agent_idx])

@@ -65,6 +65,9 @@ module nhn_tracker_entry
     output line_t                          line_o,
     output class_t                         qos_o,
     output src_t                           src_o,
+    output logic                           open_o,
+    output logic                           ack_wait_o,
+    output logic                           refused_o,
     output logic                           pin_valid_o,
     output way_t                           pin_way_o,
     output logic                           has_succ_o,
@@ -93,6 +96,8 @@ module nhn_tracker_entry
   logic                       missed_d;
   logic                       free_q;
   logic                       free_d;
+  logic                       refused_q;
+  logic                       refused_d;
   trk_work_t                  work_q;
   trk_work_t                  work_d;
   logic                       buf_held_q;
@@ -154,6 +159,7 @@ module nhn_tracker_entry
     pin_way_d     = pin_way_q;
     missed_d      = missed_q;
     free_d        = 1'b0;
+    refused_d     = refused_q;
     work_d        = work_q;
     buf_held_d    = buf_held_q;
     buf_d         = buf_q;
@@ -170,6 +176,7 @@ module nhn_tracker_entry
           has_succ_d  = 1'b0;
           pin_valid_d = 1'b0;
           missed_d    = 1'b0;
+          refused_d   = 1'b0;
           work_d      = '0;
         end else if (evict_mine) begin
           phase_d = TRK_EXEC;
@@ -179,6 +186,7 @@ module nhn_tracker_entry
           has_succ_d = 1'b0;
           pin_valid_d = 1'b0;
           missed_d = 1'b0;
+          refused_d = 1'b0;
           work_d = '0;
           work_d.snp_wait = 1'b1;
           work_d.snp_send = !((act_i.evict_state == SF_S) || act_i.evict_dbuf_valid);
@@ -194,6 +202,7 @@ module nhn_tracker_entry
           req_d      = act_i.req;
           has_succ_d = 1'b0;
           missed_d   = 1'b0;
+          refused_d  = 1'b0;
           work_d     = '0;
           pred_d     = act_i.pred;
           if (act_pred_gone_i) begin
@@ -257,6 +266,16 @@ module nhn_tracker_entry
               work_d.comp_send = 1'b1;
               buf_held_d       = 1'b0;
               grant_d          = CS_I;
+            end
+            // a second request from one agent holds its tracker only to send the error Comp
+            ACT_REFUSE: begin
+              phase_d          = TRK_EXEC;
+              pin_valid_d      = 1'b0;
+              work_d           = '0;
+              work_d.comp_send = 1'b1;
+              buf_held_d       = 1'b0;
+              grant_d          = CS_I;
+              refused_d        = 1'b1;
             end
             default: begin
               phase_d = TRK_IDLE;
@@ -368,6 +387,7 @@ module nhn_tracker_entry
       pin_way_q     <= '0;
       missed_q      <= 1'b0;
       free_q        <= 1'b0;
+      refused_q     <= 1'b0;
       work_q        <= '0;
       buf_held_q    <= 1'b0;
       buf_q         <= '0;
@@ -384,6 +404,7 @@ module nhn_tracker_entry
       pin_way_q     <= pin_way_d;
       missed_q      <= missed_d;
       free_q        <= free_d;
+      refused_q     <= refused_d;
       work_q        <= work_d;
       buf_held_q    <= buf_held_d;
       buf_q         <= buf_d;
@@ -428,7 +449,7 @@ module nhn_tracker_entry
               trk: Self,
               grant: work_q.dbid_send ? CS_I : grant_q,
               qos: req_q.qos,
-              err: 1'b0
+              err: refused_q
           }
       };
 
@@ -460,6 +481,15 @@ module nhn_tracker_entry
   assign line_o = addr_line(req_q.addr);
   assign qos_o = req_q.qos;
   assign src_o = req_q.src;
+
+  // The request stays outstanding for its agent until its last completion has been sent and any
+  // CompAck received. An atomic's CompData is not tracked here, so an atomic counts while busy.
+  assign open_o = busy_o && !evict_q && agent_src && !(in_exec && !work_q.comp_send &&
+      !work_q.dbid_send && !work_q.ack_wait && !is_atomic(
+      req_q.opcode
+  ));
+  assign ack_wait_o = in_exec && work_q.ack_wait;
+  assign refused_o = refused_q;
   assign pin_valid_o = pin_valid_q;
   assign pin_way_o = pin_way_q;
   assign has_succ_o = has_succ_q;

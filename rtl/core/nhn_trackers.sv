@@ -20,6 +20,8 @@ module nhn_trackers
     output way_t       [NumTrackers-1:0]         trk_way_o,
     output trk_mask_t                            trk_has_succ_o,
     output trk_mask_t                            trk_free_o,
+    output trk_mask_t                            trk_open_o,
+    output trk_mask_t                            trk_ack_wait_o,
     // view for the data path
     output trk_route_t [NumTrackers-1:0]         trk_route_o,
     // accounting for the ingress
@@ -82,6 +84,9 @@ module nhn_trackers
   trk_t         [NumTrackers-1:0]               pred;
   class_t       [NumTrackers-1:0]               qos;
   src_t         [NumTrackers-1:0]               src;
+  trk_mask_t                                    open;
+  trk_mask_t                                    ack_wait;
+  trk_mask_t                                    refused;
   trk_mask_t                                    pin_valid;
   way_t         [NumTrackers-1:0]               pin_way;
   trk_mask_t                                    has_succ;
@@ -196,6 +201,9 @@ module nhn_trackers
         .line_o              (line[trk]),
         .qos_o               (qos[trk]),
         .src_o               (src[trk]),
+        .open_o              (open[trk]),
+        .ack_wait_o          (ack_wait[trk]),
+        .refused_o           (refused[trk]),
         .pin_valid_o         (pin_valid[trk]),
         .pin_way_o           (pin_way[trk]),
         .has_succ_o          (has_succ[trk]),
@@ -233,8 +241,11 @@ module nhn_trackers
 
   assign trk_way_valid_o = busy & pin_valid;
   assign trk_way_o = pin_way;
-  assign trk_has_succ_o = busy & has_succ;
+  // a refused request's tracker is never a chain tail, so nothing waits behind it
+  assign trk_has_succ_o = busy & (has_succ | refused);
   assign trk_free_o = free_pulse;
+  assign trk_open_o = open;
+  assign trk_ack_wait_o = ack_wait;
 
   // accounting for the ingress
   assign free_count_o = count_trackers(~trk_busy_o);
@@ -513,7 +524,7 @@ module nhn_trackers
     line_two_heads = 1'b0;
     head_seen.delete();
     for (int unsigned trk = 0; trk < NumTrackers; trk++) begin
-      if (busy[trk] && !evict[trk] &&
+      if (busy[trk] && !evict[trk] && !refused[trk] &&
           (phase[trk] inside {TRK_EXEC, TRK_WAKE, TRK_PARK, TRK_REPLAY})) begin
         if (head_seen.exists(line[trk])) begin
           line_two_heads = 1'b1;

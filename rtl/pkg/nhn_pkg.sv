@@ -270,7 +270,8 @@ package nhn_pkg;
     ACT_CHAIN    = 3'd1,
     ACT_REPLAY   = 3'd2,
     ACT_COMPLETE = 3'd3,
-    ACT_BOUNCE   = 3'd4
+    ACT_BOUNCE   = 3'd4,
+    ACT_REFUSE   = 3'd5
   } act_e;
 
   typedef struct packed {

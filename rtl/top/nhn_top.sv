@@ -152,6 +152,9 @@ module nhn_top
   logic                                  evict_comp_valid;
   rspo_req_t                             evict_comp;
   agent_mask_t                           evict_comp_sent;
+  logic                                  refuse;
+  src_t                                  refuse_src;
+  addr_t                                 refuse_addr;
 
   // tracker view and events
   logic                                  init_done;
@@ -161,6 +164,9 @@ module nhn_top
   way_t        [NumTrackers-1:0]         trk_way;
   trk_mask_t                             trk_has_succ;
   trk_mask_t                             trk_free;
+  trk_mask_t                             trk_open;
+  trk_mask_t                             trk_ack_wait;
+  agent_mask_t                           ack_held;
   trk_route_t  [NumTrackers-1:0]         trk_route;
   logic        [         TrkW:0]         trk_free_count;
   logic        [ NumClasses-1:0][TrkW:0] trk_class_count;
@@ -278,6 +284,9 @@ module nhn_top
       .evict_comp_valid_i(evict_comp_valid),
       .evict_comp_agent_i(evict_comp.agent),
       .evict_comp_sent_i (evict_comp_sent),
+      .refuse_i          (refuse),
+      .refuse_src_i      (refuse_src),
+      .refuse_addr_i     (refuse_addr),
       .retry_rsp_valid_o (retry_rsp_valid),
       .retry_rsp_o       (retry_rsp),
       .retry_rsp_room_i  (retry_rsp_room),
@@ -327,6 +336,10 @@ module nhn_top
       .trk_way_i         (trk_way),
       .trk_has_succ_i    (trk_has_succ),
       .trk_free_i        (trk_free),
+      .trk_src_i         (trk_src),
+      .trk_open_i        (trk_open),
+      .trk_ack_wait_i    (trk_ack_wait),
+      .ack_held_i        (ack_held),
       .dbuf_avail_i      (dbuf_avail),
       .dbuf_next_i       (dbuf_next),
       .dbuf_alloc_o      (p4_dbuf_alloc),
@@ -342,6 +355,9 @@ module nhn_top
       .evict_done_src_o  (evict_done_src),
       .evict_done_slot_o (evict_done_slot),
       .evict_bounce_o    (evict_bounce),
+      .refuse_o          (refuse),
+      .refuse_src_o      (refuse_src),
+      .refuse_addr_o     (refuse_addr),
       .pass_o            (pipe_pass)
   );
 
@@ -359,6 +375,8 @@ module nhn_top
       .trk_way_o         (trk_way),
       .trk_has_succ_o    (trk_has_succ),
       .trk_free_o        (trk_free),
+      .trk_open_o        (trk_open),
+      .trk_ack_wait_o    (trk_ack_wait),
       .trk_route_o       (trk_route),
       .free_count_o      (trk_free_count),
       .class_count_o     (trk_class_count),
@@ -434,6 +452,7 @@ module nhn_top
       .snp_rsp_valid_o(snp_rsp_valid),
       .ack_valid_o    (ack_valid),
       .lane_o         (rsp_lane),
+      .ack_held_o     (ack_held),
       .err_valid_o    (rsp_in_err_valid),
       .err_o          (rsp_in_err),
       .err_num_o      (rsp_in_err_num)

@@ -97,6 +97,9 @@ module nhn_sf_pipe_tb;
   logic        [   ReqSlotW-1:0] evict_done_slot;
   logic                          evict_bounce;
   logic                          pass;
+  logic                          refuse;
+  src_t                          refuse_src;
+  addr_t                         refuse_addr;
 
   nhn_req_pipe u_dut (
       .clk_i             (clk),
@@ -127,6 +130,11 @@ module nhn_sf_pipe_tb;
       .trk_way_i         (trk_way),
       .trk_has_succ_i    (trk_has_succ),
       .trk_free_i        (trk_free),
+      // the modelled trackers hold no agent's request open, so no pass is refused here
+      .trk_src_i         ('0),
+      .trk_open_i        ('0),
+      .trk_ack_wait_i    ('0),
+      .ack_held_i        ('0),
       .dbuf_avail_i      (dbuf_avail),
       .dbuf_next_i       (dbuf_next),
       .dbuf_alloc_o      (dbuf_alloc),
@@ -142,6 +150,9 @@ module nhn_sf_pipe_tb;
       .evict_done_src_o  (evict_done_src),
       .evict_done_slot_o (evict_done_slot),
       .evict_bounce_o    (evict_bounce),
+      .refuse_o          (refuse),
+      .refuse_src_o      (refuse_src),
+      .refuse_addr_o     (refuse_addr),
       .pass_o            (pass)
   );
 
