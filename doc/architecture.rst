@@ -116,18 +116,26 @@ the oldest transaction on its line, and every other live tracker on the line is
 chained behind it, so chaining it again would make it wait for its own
 successor. Its P1 compare supplies way pins only.
 
+A pass that decides REPLAY waits for a tracker of its set or an eviction
+tracker to free. A qualifying free that happens after its P3 decision and
+before its P4 registers the waiter releases it at once, because that free
+would otherwise be missed.
+
 Second request from one agent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The P1 compare also finds a new pass whose agent still has an earlier request
-to the line outstanding. The same-set interlock keeps two passes of one line out
-of P1 to P4 together, so by then the earlier request either holds a tracker or
-has completed in the pipeline. Every tracker reports whether its request is still
-outstanding for its agent. This holds from allocation, through chaining, parking
-and replay, until its last Comp or CompDBIDResp has been sent and, for reads,
-CleanUnique and MakeUnique, its CompAck has been taken. An atomic counts for as
-long as its tracker is busy, because its CompData is not tracked there. Eviction
-trackers and requests of the I/O port never count.
+The P1 compare also finds a new pass whose agent still has an earlier request to
+the line outstanding. The same-set interlock keeps two passes of one line out of
+P1 to P4 together, so by then the earlier request either holds a tracker or has
+completed in the pipeline. An Evict completed in the pipeline stays outstanding
+until RSP_OUT has sent its Comp, so the hazard unit keeps the line of every such
+Comp in a queue per agent, as deep as the agent's REQ credits, and compares the
+pass with its own agent's queue. Every tracker reports whether its request is
+still outstanding for its agent. This holds from allocation, through chaining,
+parking and replay, until its last Comp or CompDBIDResp has been sent and, for
+reads, CleanUnique and MakeUnique, its CompAck has been taken. An atomic counts
+for as long as its tracker is busy, because its CompData is not tracked there.
+Eviction trackers and requests of the I/O port never count.
 
 A request may legally follow its CompAck closely, and that CompAck can still be
 in the RSP_IN buffer when the request reaches P1. The RSP_IN unit counts the
@@ -145,11 +153,6 @@ the refusal to the ingress, which counts and logs it with its REQ errors.
 
 The cases that go undetected are listed in the interface specification, section
 Errors.
-
-A pass that decides REPLAY waits for a tracker of its set or an eviction
-tracker to free. A qualifying free that happens after its P3 decision and
-before its P4 registers the waiter releases it at once, because that free
-would otherwise be missed.
 
 Same-set interlock
 ~~~~~~~~~~~~~~~~~~

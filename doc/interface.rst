@@ -1069,9 +1069,7 @@ Errors that depend on a transaction (``ERR_IDLE_TRK``, ``ERR_NOT_SNOOPED``,
 when the request leaves the request pipeline, and the others when the flit is at
 the port or the AXI response is taken.
 
-``ERR_SECOND_REQ`` is found when the earlier request holds a tracker. It is
-missed when the earlier request is an Evict completed without a tracker whose
-Comp has not yet been sent, and when the earlier request waits for its CompAck
+``ERR_SECOND_REQ`` is missed when the earlier request waits for its CompAck
 while the agent has any CompAck in its RSP_IN buffer. When both requests wait in
 the REQ buffer together, the one that reaches the pipeline second is refused,
 which can be the earlier one if it has the lower class.

@@ -1,7 +1,7 @@
     function bit is_ctl_test(string name);
       case (name)
         "chain_behind_freeing_eviction", "reg_access", "reg_first_cycle", "err_log_kinds",
-            "err_log_second_req", "err_log_same_cycle", "connect_sequence", "connect_mission", "connect_many",
+            "err_log_second_req", "err_log_second_evict", "err_log_same_cycle", "connect_sequence", "connect_mission", "connect_many",
             "connect_reset":
         return 1;
         default: return 0;
@@ -23,6 +23,7 @@
         "reg_first_cycle": test_reg_first_cycle();
         "err_log_kinds": test_err_log_kinds();
         "err_log_second_req": test_err_log_second_req();
+        "err_log_second_evict": test_err_log_second_evict();
         "err_log_same_cycle": test_err_log_same_cycle();
         "connect_sequence": test_connect_sequence();
         "connect_mission": test_connect_mission();
@@ -381,6 +382,44 @@
       clear_log("second request to a line");
       run(2, REQ_READ_UNIQUE, line, txn);
       expect_state(3, line, CS_I, "line after the refused second request");
+      finish_traffic();
+      expect_irq(0, "at the end");
+    endtask
+
+    // a second request to a line while the first, an Evict completed without a tracker, still
+    // waits in RSP_OUT for its Comp
+    task test_err_log_second_evict();
+      nhn_tb_txn blockers[$];
+      nhn_tb_txn held;
+      nhn_tb_txn evict;
+      nhn_tb_txn txn;
+      line_t line = line_at(69, 2);
+      addr_t addr = {line, LineOffW'(0)};
+      wait_init();
+      set_irq_enable(1);
+      run(3, REQ_READ_SHARED, line, held);
+
+      // the agent takes no RSP_OUT flit, so the home uses up its credits
+      env.agents[3].rspo_busy_pct = 100;
+      for (int k = 0; k < int'(env.agents[3].rspo_slots); k++)
+        blockers.push_back(issue(3, REQ_MAKE_INVALID, line_at(740 + k, 9)));
+      while (env.agents[3].rspo_q.size() < env.agents[3].rspo_slots) @(posedge vif.clk);
+      evict = issue(3, REQ_EVICT, line);
+      wait_sent(evict);
+      wait_cycles(20);
+      if (evict.done) fail("Evict completed with no RSP_OUT credit");
+      txn = env.agents[3].inject_request(REQ_READ_SHARED, addr, 0);
+      wait_cycles(40);
+      env.agents[3].rspo_busy_pct = 0;
+      wait_error_comp(txn, "second request behind an Evict");
+      wait_done(evict);
+      foreach (blockers[k]) wait_done(blockers[k]);
+      wait_cycles(20);
+      expect_log("second request behind an Evict", ERR_SECOND_REQ, 3, ADDR_EXACT, addr, 1);
+      expect_state(3, line, CS_I, "line after the Evict and the refused request");
+      clear_log("second request behind an Evict");
+      run(2, REQ_READ_UNIQUE, line, txn);
+      expect_grant(txn, CS_E, 1, "line after the refused request");
       finish_traffic();
       expect_irq(0, "at the end");
     endtask

@@ -209,6 +209,9 @@ package nhn_tb_pkg;
     bit clean_pending[line_t];
     bit clean_was_dirty[line_t];
     nhn_tb_txn busy[line_t];
+    // a line stays outstanding until its CompAck has left, so no request follows it earlier
+    line_t ack_line[trk_t];
+    int unsigned acks_unsent[line_t];
     nhn_tb_txn by_id[txn_t];
     nhn_tb_txn commit_q[$];
     nhn_tb_txn wire_q[$];
@@ -303,6 +306,8 @@ package nhn_tb_pkg;
       clean_pending.delete();
       clean_was_dirty.delete();
       busy.delete();
+      ack_line.delete();
+      acks_unsent.delete();
       by_id.delete();
       commit_q.delete();
       wire_q.delete();
@@ -388,7 +393,7 @@ package nhn_tb_pkg;
     endfunction
 
     function bit line_busy(line_t line);
-      return busy.exists(line);
+      return busy.exists(line) || acks_unsent.exists(line);
     endfunction
 
     function int outstanding();
@@ -514,7 +519,7 @@ package nhn_tb_pkg;
     function bit commit(nhn_tb_txn txn, output bit drop_it);
       cstate_e st;
       drop_it = 0;
-      if (busy.exists(txn.line)) return 0;
+      if (line_busy(txn.line)) return 0;
       if (by_id.exists(next_id)) return 0;
       st = state(txn.line);
       if (!legal(txn.op, st)) begin
@@ -690,11 +695,22 @@ package nhn_tb_pkg;
       return !(ack_release.exists(flit.trk) && now + 1 >= ack_release[flit.trk]);
     endfunction
 
-    function void comp_ack(trk_t trk);
+    function void comp_ack(trk_t trk, line_t line);
       rspi_flit_t ack = '0;
       ack.opcode = RSPI_COMP_ACK;
       ack.trk = trk;
       send_rspi(ack, 0);
+      ack_line[trk] = line;
+      acks_unsent[line]++;
+    endfunction
+
+    function void ack_sent(rspi_flit_t flit);
+      line_t line;
+      if (flit.opcode != RSPI_COMP_ACK || !ack_line.exists(flit.trk)) return;
+      line = ack_line[flit.trk];
+      ack_line.delete(flit.trk);
+      if (acks_unsent[line] > 1) acks_unsent[line]--;
+      else acks_unsent.delete(line);
     endfunction
 
     function void check_own_copy(nhn_tb_txn txn, string what);
@@ -810,7 +826,7 @@ package nhn_tb_pkg;
             check_own_copy(txn, "CleanUnique");
             cache[txn.line].st = (st == CS_O || flit.grant == CS_M) ? CS_M : CS_E;
           end
-          comp_ack(flit.trk);
+          comp_ack(flit.trk, txn.line);
         end
         REQ_MAKE_UNIQUE: begin
           line_data_t data = fresh_data();
@@ -818,7 +834,7 @@ package nhn_tb_pkg;
             fail($sformatf("%s: MakeUnique granted %s", name(), state_name(flit.grant)));
           cache[txn.line] = '{st: CS_M, data: data};
           model.store(txn.line, data);
-          comp_ack(flit.trk);
+          comp_ack(flit.trk, txn.line);
         end
         REQ_EVICT, REQ_CLEAN_SHARED, REQ_CLEAN_INVALID: ;
         REQ_MAKE_INVALID: model.forget(txn.line);
@@ -860,7 +876,7 @@ package nhn_tb_pkg;
       if (txn.err) begin
         err_data_count++;
         if (txn.op != REQ_CLEAN_UNIQUE || st == CS_I) cache.delete(line);
-        comp_ack(txn.trk);
+        comp_ack(txn.trk, txn.line);
         finish(txn);
         return;
       end
@@ -885,7 +901,7 @@ package nhn_tb_pkg;
         end
         install(line, txn.grant, txn.data);
       end
-      comp_ack(txn.trk);
+      comp_ack(txn.trk, txn.line);
       finish(txn);
       owner.check_line(line);
     endfunction
@@ -1140,6 +1156,7 @@ package nhn_tb_pkg;
                   rspi_flit.data_home,
                   rspi_flit.dirty
               );
+            ack_sent(rspi_flit);
             rspi_out.delete(k);
             rspi_is_snp.delete(k);
             rspi_credits--;

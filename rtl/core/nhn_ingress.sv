@@ -615,7 +615,7 @@ module nhn_ingress
   assign req_credit_o    = credit_q;
   assign io_req_credit_o = io_credit_q;
 
-  // errors: the first of the cycle, agents before the I/O port before the pipeline, and how many
+  // errors: the first of the cycle, agents before the I/O port, and how many
   logic     err_valid_q;
   err_t     err_q;
   err_num_t err_num_q;
@@ -627,12 +627,6 @@ module nhn_ingress
     err_valid = 1'b0;
     err       = '0;
     err_num   = err_num_t'(io_err != ERR_NONE) + err_num_t'(refuse_i);
-    if (refuse_i) begin
-      err_valid = 1'b1;
-      err.kind  = ERR_SECOND_REQ;
-      err.src   = refuse_src_i;
-      err.addr  = refuse_addr_i;
-    end
     if (io_err != ERR_NONE) begin
       err_valid = 1'b1;
       err.kind  = io_err;
@@ -640,6 +634,12 @@ module nhn_ingress
       err.addr  = io_req_i.addr;
     end
     for (int agent = NumAgents - 1; agent >= 0; agent--) begin
+      if (refuse_i && (refuse_src_i == src_t'(agent))) begin
+        err_valid = 1'b1;
+        err.kind  = ERR_SECOND_REQ;
+        err.src   = refuse_src_i;
+        err.addr  = refuse_addr_i;
+      end
       if (agent_err[agent] != ERR_NONE) begin
         err_valid = 1'b1;
         err.kind  = agent_err[agent];

@@ -26,6 +26,11 @@ module nhn_pipe_hazard
     input  trk_mask_t                     trk_ack_wait_i,
     // agents with a CompAck still in their RSP_IN buffer
     input  agent_mask_t                   ack_held_i,
+    // Comps of tracker-less Evicts, pushed at P4 and sent from RSP_OUT in order
+    input  logic                          evict_comp_i,
+    input  agent_t                        evict_comp_agent_i,
+    input  line_t                         evict_comp_line_i,
+    input  agent_mask_t                   evict_comp_sent_i,
     // result for the pass in P3
     output logic                          p3_chain_o,
     output trk_t                          p3_pred_o,
@@ -48,6 +53,7 @@ module nhn_pipe_hazard
   way_mask_t p2_pinned;
 
   trk_mask_t p2_second_q;
+  logic      p2_evict_second_q;
   logic      p3_second_q;
 
   trk_mask_t p3_chain_q;
@@ -71,14 +77,73 @@ module nhn_pipe_hazard
   // not counted while the agent has one buffered.
   assign ack_unsure = trk_ack_wait_i & {NumTrackers{ack_held_i[agent_t'(p1_src_i)]}};
 
+  // lines of unsent Evict Comps, as deep as the RSP_OUT queue that holds them
+  localparam int unsigned PendW = (ReqCredits > 1) ? $clog2(ReqCredits) : 1;
+
+  typedef logic [PendW-1:0] pend_ptr_t;
+
+  logic      [ NumAgents-1:0][ReqCredits-1:0] pend_valid_q;
+  line_t     [ NumAgents-1:0][ReqCredits-1:0] pend_line_q;
+  pend_ptr_t [ NumAgents-1:0]                 pend_wr_q;
+  pend_ptr_t [ NumAgents-1:0]                 pend_rd_q;
+  logic      [ReqCredits-1:0]                 pend_hit;
+
+  function automatic pend_ptr_t pend_next(pend_ptr_t ptr);
+    return (ptr == pend_ptr_t'(ReqCredits - 1)) ? '0 : ptr + pend_ptr_t'(1);
+  endfunction
+
+  for (genvar agent = 0; agent < NumAgents; agent++) begin : g_pend
+    logic push;
+    logic pop;
+
+    assign push = evict_comp_i && (evict_comp_agent_i == agent_t'(agent));
+    assign pop  = evict_comp_sent_i[agent];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pend_valid_q[agent] <= '0;
+        pend_wr_q[agent]    <= '0;
+        pend_rd_q[agent]    <= '0;
+      end else begin
+        if (pop) begin
+          pend_valid_q[agent][pend_rd_q[agent]] <= 1'b0;
+          pend_rd_q[agent] <= pend_next(pend_rd_q[agent]);
+        end
+        if (push) begin
+          pend_valid_q[agent][pend_wr_q[agent]] <= 1'b1;
+          pend_wr_q[agent] <= pend_next(pend_wr_q[agent]);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        pend_line_q[agent][pend_wr_q[agent]] <= evict_comp_line_i;
+      end
+    end
+
+    `NHN_ASSERT_NEVER(a_hazard_pend_overflow, push && !pop && (pend_valid_q[agent] == '1))
+    `NHN_ASSERT_NEVER(a_hazard_pend_underflow, pop && !pend_valid_q[agent][pend_rd_q[agent]])
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < ReqCredits; entry++) begin
+      pend_hit[entry] = pend_valid_q[agent_t'(p1_src_i)][entry] &&
+          (pend_line_q[agent_t'(p1_src_i)][entry] == p1_line_i);
+    end
+  end
+
   // second request from one agent to a line
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p2_second_q <= '0;
+      p2_second_q       <= '0;
+      p2_evict_second_q <= 1'b0;
     end else if (p1_valid_i && p1_may_chain_i && p1_from_agent_i) begin
-      p2_second_q <= same_line & same_agent & trk_open_i & ~ack_unsure & ~own;
+      p2_second_q       <= same_line & same_agent & trk_open_i & ~ack_unsure & ~own;
+      p2_evict_second_q <= (pend_hit != '0);
     end else begin
-      p2_second_q <= '0;
+      p2_second_q       <= '0;
+      p2_evict_second_q <= 1'b0;
     end
   end
 
@@ -119,7 +184,7 @@ module nhn_pipe_hazard
       p3_pinned_q <= '0;
       p3_second_q <= 1'b0;
     end else begin
-      p3_second_q <= (p2_second_q != '0);
+      p3_second_q <= (p2_second_q != '0) || p2_evict_second_q;
       p3_chain_q  <= p2_chain;
       p3_pred_q   <= p2_pred;
       p3_pinned_q <= p2_pinned;

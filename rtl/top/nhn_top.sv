@@ -340,6 +340,7 @@ module nhn_top
       .trk_open_i        (trk_open),
       .trk_ack_wait_i    (trk_ack_wait),
       .ack_held_i        (ack_held),
+      .evict_comp_sent_i (evict_comp_sent),
       .dbuf_avail_i      (dbuf_avail),
       .dbuf_next_i       (dbuf_next),
       .dbuf_alloc_o      (p4_dbuf_alloc),

@@ -98,6 +98,7 @@ module nhn_sf_pipe_tb;
   logic                          evict_bounce;
   logic                          pass;
   logic                          refuse;
+  agent_mask_t                   evict_comp_sent;
   src_t                          refuse_src;
   addr_t                         refuse_addr;
 
@@ -135,6 +136,7 @@ module nhn_sf_pipe_tb;
       .trk_open_i        ('0),
       .trk_ack_wait_i    ('0),
       .ack_held_i        ('0),
+      .evict_comp_sent_i (evict_comp_sent),
       .dbuf_avail_i      (dbuf_avail),
       .dbuf_next_i       (dbuf_next),
       .dbuf_alloc_o      (dbuf_alloc),
@@ -155,6 +157,15 @@ module nhn_sf_pipe_tb;
       .refuse_addr_o     (refuse_addr),
       .pass_o            (pass)
   );
+
+  // every Evict Comp leaves RSP_OUT in the cycle after it is pushed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_comp_sent <= '0;
+    end else begin
+      evict_comp_sent <= evict_comp_valid ? agent_onehot(evict_comp.agent) : '0;
+    end
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;

@@ -109,8 +109,8 @@ miss back-invalidates and every fill sends an Evict.
 | latency, acceptance to SNP for a filter hit | 5 cycles | 5 cycles | at most 6 |
 | streaming ReadShared, empty caches (all four variants) | 0.462 | 0.115 | 0.45 / 0.11 |
 | streaming ReadShared, SF full, seq c1 | 0.457 | 0.111 | 0.45 / 0.11 |
-| streaming ReadShared, SF full, seq c4 | 0.456 | 0.110 | 0.45 / 0.11 |
-| streaming ReadShared, SF full, rand c1 | 0.456 | 0.113 | 0.45 / 0.11 |
+| streaming ReadShared, SF full, seq c4 | 0.456 | 0.115 | 0.45 / 0.11 |
+| streaming ReadShared, SF full, rand c1 | 0.457 | 0.115 | 0.45 / 0.11 |
 | streaming ReadShared, SF full, rand c4 | 0.457 | 0.114 | 0.45 / 0.11 |
 | write-back streaming (no requirement) | 0.388, 64 writes in flight | 0.120, 16 in flight | |
 
@@ -132,6 +132,11 @@ Each line names what fails or is missing and why.
   frees in the cycle the successor chains) survives every test: only a chain behind an
   eviction tracker that frees in that cycle, followed by a victim choice in the same set
   within a few cycles, can tell it apart. A directed test for it is still to be written.
+- A second request to a line from one agent is tested at top level behind a held
+  CompAck and behind an Evict whose Comp waits in RSP_OUT. The request-pipeline unit
+  bench ties the new hazard inputs off, so it never sees a refusal. An atomic counts
+  as outstanding for as long as its tracker is busy, which must be revisited when the
+  atomic unit sends its CompData.
 - Far atomics and the I/O-coherent port are not built. Their rules are in
   doc/interface.rst and their review cases (R3, R5 for atomics, R8, S2, S5) have
   planned tests only.
