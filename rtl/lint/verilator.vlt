@@ -7,9 +7,7 @@ lint_off -rule SYNCASYNCNET
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/cfg/*.sv"
 
-// the I/O-coherent port is not built yet: its inputs and the occupancy counts it
-// consumes have no load in nhn_top
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*s_axi_*"
+// the occupancy counts and the pass strobe are kept in nhn_top for the testbench's
+// reports and have no load in the design
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*_count*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/nhn_top.sv" -match "*pipe_pass*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/nhn_top.sv" -match "*io_req_credit_o*"
