@@ -118,8 +118,8 @@ miss back-invalidates and every fill sends an Evict.
 | latency, acceptance to SNP for a filter hit | 5 cycles | 5 cycles | at most 6 |
 | streaming ReadShared, empty caches (all four variants) | 0.462 | 0.115 | 0.45 / 0.11 |
 | streaming ReadShared, SF full, seq c1 | 0.457 | 0.111 | 0.45 / 0.11 |
-| streaming ReadShared, SF full, seq c4 | 0.456 | 0.110 | 0.45 / 0.11 |
-| streaming ReadShared, SF full, rand c1 | 0.456 | 0.113 | 0.45 / 0.11 |
+| streaming ReadShared, SF full, seq c4 | 0.456 | 0.115 | 0.45 / 0.11 |
+| streaming ReadShared, SF full, rand c1 | 0.457 | 0.115 | 0.45 / 0.11 |
 | streaming ReadShared, SF full, rand c4 | 0.457 | 0.114 | 0.45 / 0.11 |
 | write-back streaming (no requirement) | 0.388, 64 writes in flight | 0.120, 16 in flight | |
 
@@ -215,6 +215,12 @@ Each line names what fails or is missing and why.
   within a few cycles, can tell it apart. The directed test `chain_behind_freeing_eviction`
   builds that chain, with the eviction's snoop response swept across the successor's chain
   cycle and a miss to the same set right behind it, and M14 survives it too (large build).
+- A second request to a line from one agent is tested at top level behind a held
+  CompAck and behind an Evict whose Comp waits in RSP_OUT. It is missed when the first
+  request waits for its CompAck while the agent has any CompAck buffered in RSP_IN. The
+  request-pipeline unit bench ties the new hazard inputs off, so it never sees a
+  refusal. An atomic counts as outstanding for as long as its tracker is busy, so a
+  legal request sent right after its CompData can be refused.
 - The control unit is tested by its own bench (registers, error log, connect and
   disconnect sequencing against a modelled pipeline and activity). Top-level tests of
   disconnect with the SF sweep, review cases R6, R7 and S4, are still to run.
