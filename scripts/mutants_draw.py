@@ -144,7 +144,7 @@ def main():
     want = {"control": args.count // 2, "data": args.count - args.count // 2}
     used = {}
     rows = []
-    next_id = len(existing) + 1
+    next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
     for key in shuffled:
         path, number = key.split(":")
         code = candidates[key]
