@@ -14,10 +14,10 @@ VLT_WAIVERS := rtl/lint/verilator.vlt
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	-Wno-TIMESCALEMOD --x-assign unique --x-initial unique -O2 -CFLAGS -O1 -j $(JOBS)
 
-.PHONY: help lint elab test model mutants synth clean
+.PHONY: help lint elab test coverage formal model mutants synth clean
 
 help:
-	@echo "targets: lint elab test model mutants synth clean"
+	@echo "targets: lint elab test coverage formal model mutants synth clean"
 
 lint:
 	@failed=0; \
@@ -51,6 +51,14 @@ elab:
 test:
 	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) VERILATOR="$(VERILATOR)" \
 	  VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS)" scripts/run_tests.sh
+
+coverage:
+	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) VERILATOR="$(VERILATOR)" \
+	  VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS)" scripts/coverage.sh
+
+formal:
+	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) VERILATOR="$(VERILATOR)" \
+	  VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS)" scripts/formal.sh
 
 model:
 	@scripts/run_models.sh $(BUILD_DIR)/model

@@ -10,6 +10,9 @@ TOP_LIST=dv/tb/tests.list
 UNIT_LIST=dv/unit/tests.list
 KNOWN=dv/known_issues.txt
 ONLY=${ONLY:-}
+# the coverage run adds its cover points and names one data file per test
+EXTRA_FILES=${EXTRA_FILES:-}
+COVERAGE_DIR=${COVERAGE_DIR:-}
 
 out=$BUILD_DIR/test
 mkdir -p "$out"
@@ -65,7 +68,7 @@ compile() {
   fi
   # shellcheck disable=SC2086
   if $VERILATOR $VERILATOR_SIM_FLAGS -Mdir "$dir/obj" -o sim \
-      -f "rtl/nhn_$build.f" -f "$flist" --top-module "$top" >"$dir/compile.log" 2>&1; then
+      -f "rtl/nhn_$build.f" -f "$flist" $EXTRA_FILES --top-module "$top" >"$dir/compile.log" 2>&1; then
     echo "built $build $bench"
   else
     echo "FAIL build $build $bench (see $dir/compile.log)"
@@ -74,7 +77,7 @@ compile() {
   fi
 }
 export -f compile
-export BUILD_DIR VERILATOR VERILATOR_SIM_FLAGS
+export BUILD_DIR VERILATOR VERILATOR_SIM_FLAGS EXTRA_FILES COVERAGE_DIR
 xargs -P "$JOBS" -L 1 bash -c 'compile "$0" "$1"' <"$out/bins.txt"
 
 # run
@@ -88,8 +91,12 @@ run_one() {
     echo "$build $name $seed nobuild" >"$log.status"
     return 0
   fi
+  local coverage_args=()
+  if [[ -n $COVERAGE_DIR ]]; then
+    coverage_args=(+verilator+coverage+file+"$COVERAGE_DIR/$build.$tag.$seed.dat")
+  fi
   timeout "$TEST_TIMEOUT" "$bin" +TEST="$name" +SEED="$seed" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 </dev/null >"$log" 2>&1
+    +verilator+seed+"$seed" +verilator+rand+reset+2 "${coverage_args[@]}" </dev/null >"$log" 2>&1
   local rc=$?
   if [[ $rc -eq 0 ]] && grep -q "^TEST $name PASSED" "$log"; then
     echo "$build $name $seed pass" >"$log.status"

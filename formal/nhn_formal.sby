@@ -1,0 +1,21 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 16
+cover: mode cover
+cover: depth 16
+multiclock off
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL --top nhn_formal_tb -f rtl/nhn_formal.f formal/nhn_formal_tb.sv
+prep -top nhn_formal_tb
+
+[files]
+rtl
+formal

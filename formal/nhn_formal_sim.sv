@@ -1,0 +1,165 @@
+// Runs the proof harness in Verilator with its choices drawn at random, so that the
+// concurrent forms of the properties are checked on long traces.
+module nhn_formal_sim
+  import nhn_cfg_pkg::*;
+  import nhn_pkg::*;
+#(
+    parameter int unsigned CompBound  = 256,
+    parameter int unsigned GrantBound = 64
+);
+
+  localparam int unsigned Cycles = 200000;
+
+  logic                                 clk;
+  logic                                 rst_n;
+  agent_mask_t                          req_go;
+  logic        [NumAgents-1:0]          req_line;
+  logic        [NumAgents-1:0][    3:0] req_op;
+  class_t      [NumAgents-1:0]          req_qos;
+  agent_mask_t                          drop_go;
+  logic        [NumAgents-1:0][    2:0] rsp_pick;
+  logic        [NumAgents-1:0][    2:0] dat_pick;
+  logic        [ AxiDataW-1:0]          mem_rdata;
+
+  int unsigned                          seed;
+  int unsigned                          load;
+  int unsigned                          requests;
+  int unsigned                          snoops;
+  int unsigned                          retries;
+  int unsigned                          grants;
+  int unsigned                          max_comp;
+  int unsigned                          max_grant;
+
+  nhn_formal_tb #(
+      .CompBound (CompBound),
+      .GrantBound(GrantBound)
+  ) u_harness (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_go_i   (req_go),
+      .req_line_i (req_line),
+      .req_op_i   (req_op),
+      .req_qos_i  (req_qos),
+      .drop_go_i  (drop_go),
+      .rsp_pick_i (rsp_pick),
+      .dat_pick_i (dat_pick),
+      .mem_rdata_i(mem_rdata)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // choices change away from the sampling edge
+  always @(negedge clk) begin
+    for (int a = 0; a < NumAgents; a++) begin
+      req_go[a]   <= ($urandom % 100) < load;
+      req_line[a] <= 1'($urandom);
+      req_op[a]   <= 4'($urandom);
+      req_qos[a]  <= class_t'($urandom);
+      drop_go[a]  <= ($urandom % 100) < 2;
+      rsp_pick[a] <= 3'($urandom);
+      dat_pick[a] <= 3'($urandom);
+    end
+    mem_rdata <= {8{$urandom}};
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      requests <= requests + $countones(u_harness.req_valid);
+      snoops   <= snoops + $countones(u_harness.snp_valid);
+      for (int a = 0; a < NumAgents; a++) begin
+        for (int l = 0; l < 2; l++) begin
+          if (int'(u_harness.out_age_q[a][l]) > max_comp) max_comp <= u_harness.out_age_q[a][l];
+          if (int'(u_harness.retry_age_q[a][l]) > max_grant) begin
+            max_grant <= u_harness.retry_age_q[a][l];
+          end
+        end
+        if (u_harness.rspo_valid[a] && (u_harness.rspo_flit[a].opcode == RSPO_RETRY_ACK)) begin
+          retries <= retries + 1;
+        end
+        if (u_harness.rspo_valid[a] && (u_harness.rspo_flit[a].opcode == RSPO_CREDIT_GRANT)) begin
+          grants <= grants + 1;
+        end
+      end
+    end
+  end
+
+  // channel trace with +VERBOSE
+  bit verbose;
+
+  always @(posedge clk) begin
+    if (rst_n && verbose) begin
+      for (int a = 0; a < NumAgents; a++) begin
+        if (u_harness.req_valid[a]) begin
+          $display("%0t a%0d REQ %s line %0h granted %0d", $time, a,
+                   u_harness.req_flit[a].opcode.name(), addr_line(u_harness.req_flit[a].addr),
+                   u_harness.req_flit[a].granted);
+        end
+        if (u_harness.snp_valid[a]) begin
+          $display("%0t a%0d SNP %s fwd %0d line %0h trk %0d", $time, a,
+                   u_harness.snp_flit[a].opcode.name(), u_harness.snp_flit[a].fwd,
+                   u_harness.snp_flit[a].line, u_harness.snp_flit[a].trk);
+        end
+        if (u_harness.rspi_valid[a]) begin
+          $display("%0t a%0d RSPI %s trk %0d kept %s", $time, a,
+                   u_harness.rspi_flit[a].opcode.name(), u_harness.rspi_flit[a].trk,
+                   u_harness.rspi_flit[a].kept.name());
+        end
+        if (u_harness.rspo_valid[a]) begin
+          $display("%0t a%0d RSPO %s txn %0d trk %0d grant %s", $time, a,
+                   u_harness.rspo_flit[a].opcode.name(), u_harness.rspo_flit[a].txn_id,
+                   u_harness.rspo_flit[a].trk, u_harness.rspo_flit[a].grant.name());
+        end
+        if (u_harness.dati_valid[a]) begin
+          $display("%0t a%0d DATI %s trk %0d last %0d", $time, a,
+                   u_harness.dati_flit[a].opcode.name(), u_harness.dati_flit[a].trk,
+                   u_harness.dati_flit[a].last);
+        end
+        if (u_harness.dato_valid[a]) begin
+          $display("%0t a%0d DATO txn %0d trk %0d grant %s last %0d", $time, a,
+                   u_harness.dato_flit[a].txn_id, u_harness.dato_flit[a].trk,
+                   u_harness.dato_flit[a].grant.name(), u_harness.dato_flit[a].last);
+        end
+      end
+      if (u_harness.u_top.u_req_pipe.u_sf_array.wr_valid_i) begin
+        $display("%0t SF write %h", $time, u_harness.u_top.u_req_pipe.u_sf_array.wr_words_i);
+      end
+      $display("%0t cache %p", $time, u_harness.cache_q);
+    end
+  end
+
+  initial begin
+    verbose = $test$plusargs("VERBOSE");
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    requests = 0;
+    snoops = 0;
+    retries = 0;
+    grants = 0;
+    max_comp = 0;
+    max_grant = 0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // light load first, then saturation so that retries occur
+    load = 20;
+    repeat (Cycles / 2) @(posedge clk);
+    load = 90;
+    repeat (Cycles / 2) @(posedge clk);
+
+    $display("formal harness: %0d requests, %0d snoops, %0d retries, %0d grants", requests,
+             snoops, retries, grants);
+    $display("formal harness: longest completion %0d cycles, longest wait for a grant %0d cycles",
+             max_comp, max_grant);
+    if ((requests == 0) || (snoops == 0)) begin
+      $display("FAIL formal harness: no traffic was generated");
+      $fatal(1);
+    end
+    $display("TEST formal_sim PASSED");
+    $finish;
+  end
+
+endmodule

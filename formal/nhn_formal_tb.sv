@@ -1,0 +1,724 @@
+`include "nhn_assert.svh"
+
+// Two agents work on two lines of the one SF set. Each agent keeps its MOESI state
+// per line, answers snoops by the snoop table, and sends only legal requests. The
+// choice inputs are free in the proof and drawn at random in simulation.
+module nhn_formal_tb
+  import nhn_cfg_pkg::*;
+  import nhn_pkg::*;
+  import nhn_trk_pkg::*;
+#(
+    parameter int unsigned CompBound  = 256,
+    parameter int unsigned GrantBound = 64
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // agent choices
+    input agent_mask_t                 req_go_i,
+    input logic        [NumAgents-1:0] req_line_i,
+    input logic        [NumAgents-1:0][3:0] req_op_i,
+    input class_t      [NumAgents-1:0] req_qos_i,
+    input agent_mask_t                 drop_go_i,
+    input logic        [NumAgents-1:0][2:0] rsp_pick_i,
+    input logic        [NumAgents-1:0][2:0] dat_pick_i,
+
+    // memory read data
+    input logic [AxiDataW-1:0] mem_rdata_i
+);
+
+  localparam int unsigned NumLines = 2;
+  localparam int unsigned SnpSlots = NumTrackers;
+  localparam int unsigned OfferSlots = 2;
+  localparam int unsigned CountW = 10;
+
+  typedef logic [$clog2(NumLines)-1:0] lsel_t;
+
+  // the two lines share set 0, so tags alone tell them apart
+  function automatic line_t model_line(lsel_t sel);
+    return line_t'(sel) + line_t'(1);
+  endfunction
+
+  function automatic logic is_dirty(cstate_e state);
+    return (state == CS_M) || (state == CS_O);
+  endfunction
+
+  // agent ports of the home
+  agent_mask_t                     req_valid;
+  req_flit_t   [    NumAgents-1:0] req_flit;
+  agent_mask_t                     req_credit;
+  agent_mask_t                     snp_valid;
+  snp_flit_t   [    NumAgents-1:0] snp_flit;
+  agent_mask_t                     snp_credit;
+  agent_mask_t                     rspi_valid;
+  rspi_flit_t  [    NumAgents-1:0] rspi_flit;
+  agent_mask_t                     rspi_credit;
+  agent_mask_t                     rspo_valid;
+  rspo_flit_t  [    NumAgents-1:0] rspo_flit;
+  agent_mask_t                     rspo_credit;
+  agent_mask_t                     dati_valid;
+  dati_flit_t  [    NumAgents-1:0] dati_flit;
+  agent_mask_t                     dati_credit;
+  agent_mask_t                     dato_valid;
+  dato_flit_t  [    NumAgents-1:0] dato_flit;
+  agent_mask_t                     dato_credit;
+
+  // memory port
+  logic                            m_awvalid;
+  logic                            m_wvalid;
+  logic                            m_arvalid;
+  logic                            m_bready;
+  logic                            m_rready;
+  logic        [       AxiIdW-1:0] m_awid;
+  logic        [       AxiIdW-1:0] m_arid;
+  logic                            m_wlast;
+
+  // agent model state
+  cstate_e     [    NumAgents-1:0][NumLines-1:0] cache_q;
+  logic        [    NumAgents-1:0][NumLines-1:0] out_q;
+  req_op_e     [    NumAgents-1:0][NumLines-1:0] out_op_q;
+  class_t      [    NumAgents-1:0][NumLines-1:0] out_qos_q;
+  logic        [    NumAgents-1:0][NumLines-1:0] retried_q;
+  logic        [    NumAgents-1:0][NumLines-1:0][CountW-1:0] out_age_q;
+  logic        [    NumAgents-1:0][NumLines-1:0][CountW-1:0] retry_age_q;
+  cstate_e     [    NumAgents-1:0][NumLines-1:0] copy_q;
+  logic        [    NumAgents-1:0][NumClasses-1:0][2:0] grants_q;
+
+  // pending outbound messages: snoop answers per tracker, CompAck and copy-back per line
+  logic        [    NumAgents-1:0][SnpSlots-1:0] snp_rsp_q;
+  rspi_flit_t  [    NumAgents-1:0][SnpSlots-1:0] snp_rsp_flit_q;
+  logic        [    NumAgents-1:0][SnpSlots-1:0] snp_dat_q;
+  dati_flit_t  [    NumAgents-1:0][SnpSlots-1:0] snp_dat_flit_q;
+  logic        [    NumAgents-1:0][NumLines-1:0] ack_q;
+  trk_t        [    NumAgents-1:0][NumLines-1:0] ack_trk_q;
+  logic        [    NumAgents-1:0][NumLines-1:0] cb_q;
+  dati_flit_t  [    NumAgents-1:0][NumLines-1:0] cb_flit_q;
+
+  // credits the agent holds, and slots it still has to offer
+  logic        [    NumAgents-1:0][CountW-1:0] req_cr_q;
+  logic        [    NumAgents-1:0][CountW-1:0] rspi_cr_q;
+  logic        [    NumAgents-1:0][CountW-1:0] dati_cr_q;
+  logic        [    NumAgents-1:0][CountW-1:0] snp_owe_q;
+  logic        [    NumAgents-1:0][CountW-1:0] rspo_owe_q;
+  logic        [    NumAgents-1:0][CountW-1:0] dato_owe_q;
+
+  // SF shadow, written by the posted writes of P4
+  sf_set_words_t                   sf_q;
+
+  // memory model: always ready, answers in issue order, write response after the data
+  localparam int unsigned MemQueue = 8;
+  localparam int unsigned MemPtrW = $clog2(MemQueue);
+
+  logic [MemQueue-1:0][AxiIdW-1:0] ar_id_q;
+  logic [MemPtrW-1:0]              ar_head_q;
+  logic [MemPtrW:0]                ar_count_q;
+  logic                            r_beat_q;
+  logic [MemQueue-1:0][AxiIdW-1:0] aw_id_q;
+  logic [MemPtrW-1:0]              aw_head_q;
+  logic [MemPtrW:0]                aw_count_q;
+  logic [MemPtrW:0]                w_done_q;
+  logic                            mem_rvalid;
+  logic            [AxiDataW-1:0]  r_data_q;
+  logic                            mem_bvalid;
+
+  assign mem_rvalid = (ar_count_q != '0);
+  assign mem_bvalid = (w_done_q != '0) && (aw_count_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_id_q    <= '0;
+      ar_head_q  <= '0;
+      ar_count_q <= '0;
+      r_beat_q   <= 1'b0;
+      aw_id_q    <= '0;
+      aw_head_q  <= '0;
+      aw_count_q <= '0;
+      w_done_q   <= '0;
+      r_data_q   <= '0;
+    end else begin
+      automatic logic r_pop = mem_rvalid && m_rready && r_beat_q;
+      automatic logic b_pop = mem_bvalid && m_bready;
+      automatic logic w_last = m_wvalid && m_wlast;
+      if (m_arvalid) begin
+        ar_id_q[ar_head_q+MemPtrW'(ar_count_q)] <= m_arid;
+      end
+      ar_count_q <= ar_count_q + (MemPtrW+1)'(m_arvalid) - (MemPtrW+1)'(r_pop);
+      if (r_pop) begin
+        ar_head_q <= ar_head_q + MemPtrW'(1);
+      end
+      if (mem_rvalid && m_rready) begin
+        r_beat_q <= !r_beat_q;
+      end
+      if (!mem_rvalid || m_rready) begin
+        r_data_q <= mem_rdata_i;
+      end
+      if (m_awvalid) begin
+        aw_id_q[aw_head_q+MemPtrW'(aw_count_q)] <= m_awid;
+      end
+      aw_count_q <= aw_count_q + (MemPtrW+1)'(m_awvalid) - (MemPtrW+1)'(b_pop);
+      w_done_q <= w_done_q + (MemPtrW+1)'(w_last) - (MemPtrW+1)'(b_pop);
+      if (b_pop) begin
+        aw_head_q <= aw_head_q + MemPtrW'(1);
+      end
+    end
+  end
+
+  nhn_top u_top (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (req_valid),
+      .req_flit_i     (req_flit),
+      .req_credit_o   (req_credit),
+      .snp_valid_o    (snp_valid),
+      .snp_flit_o     (snp_flit),
+      .snp_credit_i   (snp_credit),
+      .rspi_valid_i   (rspi_valid),
+      .rspi_flit_i    (rspi_flit),
+      .rspi_credit_o  (rspi_credit),
+      .rspo_valid_o   (rspo_valid),
+      .rspo_flit_o    (rspo_flit),
+      .rspo_credit_i  (rspo_credit),
+      .dati_valid_i   (dati_valid),
+      .dati_flit_i    (dati_flit),
+      .dati_credit_o  (dati_credit),
+      .dato_valid_o   (dato_valid),
+      .dato_flit_o    (dato_flit),
+      .dato_credit_i  (dato_credit),
+      .m_axi_awvalid_o(m_awvalid),
+      .m_axi_awready_i(1'b1),
+      .m_axi_awid_o   (m_awid),
+      .m_axi_awaddr_o (),
+      .m_axi_awlen_o  (),
+      .m_axi_awsize_o (),
+      .m_axi_awburst_o(),
+      .m_axi_wvalid_o (m_wvalid),
+      .m_axi_wready_i (1'b1),
+      .m_axi_wdata_o  (),
+      .m_axi_wstrb_o  (),
+      .m_axi_wlast_o  (m_wlast),
+      .m_axi_bvalid_i (mem_bvalid),
+      .m_axi_bready_o (m_bready),
+      .m_axi_bid_i    (aw_id_q[aw_head_q]),
+      .m_axi_bresp_i  (2'b00),
+      .m_axi_arvalid_o(m_arvalid),
+      .m_axi_arready_i(1'b1),
+      .m_axi_arid_o   (m_arid),
+      .m_axi_araddr_o (),
+      .m_axi_arlen_o  (),
+      .m_axi_arsize_o (),
+      .m_axi_arburst_o(),
+      .m_axi_rvalid_i (mem_rvalid),
+      .m_axi_rready_o (m_rready),
+      .m_axi_rid_i    (ar_id_q[ar_head_q]),
+      .m_axi_rdata_i  (r_data_q),
+      .m_axi_rresp_i  (2'b00),
+      .m_axi_rlast_i  (r_beat_q),
+      .s_axi_awvalid_i(1'b0),
+      .s_axi_awready_o(),
+      .s_axi_awid_i   ('0),
+      .s_axi_awaddr_i ('0),
+      .s_axi_awlen_i  ('0),
+      .s_axi_awsize_i ('0),
+      .s_axi_awburst_i('0),
+      .s_axi_awqos_i  ('0),
+      .s_axi_wvalid_i (1'b0),
+      .s_axi_wready_o (),
+      .s_axi_wdata_i  ('0),
+      .s_axi_wstrb_i  ('0),
+      .s_axi_wlast_i  (1'b0),
+      .s_axi_bvalid_o (),
+      .s_axi_bready_i (1'b1),
+      .s_axi_bid_o    (),
+      .s_axi_bresp_o  (),
+      .s_axi_arvalid_i(1'b0),
+      .s_axi_arready_o(),
+      .s_axi_arid_i   ('0),
+      .s_axi_araddr_i ('0),
+      .s_axi_arlen_i  ('0),
+      .s_axi_arsize_i ('0),
+      .s_axi_arburst_i('0),
+      .s_axi_arqos_i  ('0),
+      .s_axi_rvalid_o (),
+      .s_axi_rready_i (1'b1),
+      .s_axi_rid_o    (),
+      .s_axi_rdata_o  (),
+      .s_axi_rresp_o  (),
+      .s_axi_rlast_o  (),
+      .apb_psel_i     (1'b0),
+      .apb_penable_i  (1'b0),
+      .apb_pwrite_i   (1'b0),
+      .apb_paddr_i    ('0),
+      .apb_pwdata_i   ('0),
+      .apb_pstrb_i    ('0),
+      .apb_pready_o   (),
+      .apb_prdata_o   (),
+      .apb_pslverr_o  (),
+      .irq_o          ()
+  );
+
+  // requests
+  req_op_e [NumAgents-1:0] new_op;
+  agent_mask_t             new_legal;
+  agent_mask_t             resend;
+  agent_mask_t             req_fire;
+  agent_mask_t             snp_here;
+  logic    [NumAgents-1:0] req_sel;
+
+  always_comb begin
+    for (int a = 0; a < NumAgents; a++) begin
+      automatic lsel_t   sel;
+      automatic cstate_e state;
+      sel = lsel_t'(req_line_i[a]);
+      for (int l = NumLines - 1; l >= 0; l--) begin
+        if (retried_q[a][l] && (grants_q[a][out_qos_q[a][l]] != '0)) begin
+          sel = lsel_t'(l);
+        end
+      end
+      req_sel[a] = sel;
+      state = cache_q[a][sel];
+      new_op[a] = REQ_READ_SHARED;
+      new_legal[a] = 1'b0;
+      unique case (req_op_i[a][2:0])
+        3'd0: begin
+          new_op[a] = REQ_READ_SHARED;
+          new_legal[a] = (state == CS_I);
+        end
+        3'd1: begin
+          new_op[a] = REQ_READ_UNIQUE;
+          new_legal[a] = (state == CS_I);
+        end
+        3'd2: begin
+          new_op[a] = REQ_CLEAN_UNIQUE;
+          new_legal[a] = (state == CS_S) || (state == CS_O);
+        end
+        3'd3: begin
+          new_op[a] = REQ_MAKE_UNIQUE;
+          new_legal[a] = (state == CS_S) || (state == CS_O);
+        end
+        3'd4: begin
+          new_op[a] = REQ_WRITE_BACK_FULL;
+          new_legal[a] = is_dirty(state) && !cb_q[a][sel];
+        end
+        3'd5: begin
+          new_op[a] = REQ_EVICT;
+          new_legal[a] = (state == CS_E) || (state == CS_S);
+        end
+        3'd6: begin
+          new_op[a] = REQ_CLEAN_INVALID;
+          new_legal[a] = (state == CS_I);
+        end
+        default: begin
+          new_op[a] = REQ_MAKE_INVALID;
+          new_legal[a] = (state == CS_I);
+        end
+      endcase
+      // a request waits a cycle when a snoop to its line arrives, so the snoop sees the
+      // state the request was sent from
+      snp_here[a] = snp_valid[a] && (snp_flit[a].line == model_line(sel));
+      resend[a] = retried_q[a][sel] && (grants_q[a][out_qos_q[a][sel]] != '0);
+      req_fire[a] = (req_go_i[a] || resend[a]) && !snp_here[a] && (req_cr_q[a] != '0) &&
+          (resend[a] || (!out_q[a][sel] && new_legal[a]));
+      req_valid[a] = req_fire[a];
+      req_flit[a] = '0;
+      req_flit[a].opcode = resend[a] ? out_op_q[a][sel] : new_op[a];
+      req_flit[a].addr = {model_line(sel), LineOffW'(0)};
+      req_flit[a].txn_id = txn_t'(sel);
+      req_flit[a].qos = resend[a] ? out_qos_q[a][sel] : req_qos_i[a];
+      req_flit[a].granted = resend[a];
+    end
+  end
+
+  // outbound choice: the pick names a pending message if it can, else the first one is
+  // sent, so agents never hold back an answer and the bounds stay finite
+  logic [NumAgents-1:0][SnpSlots+NumLines-1:0] rsp_ready;
+  logic [NumAgents-1:0][SnpSlots+NumLines-1:0] dat_ready;
+  logic [NumAgents-1:0][2:0]                   rsp_sel;
+  logic [NumAgents-1:0][2:0]                   dat_sel;
+
+  always_comb begin
+    for (int a = 0; a < NumAgents; a++) begin
+      rsp_ready[a] = {ack_q[a], snp_rsp_q[a]};
+      dat_ready[a] = {cb_q[a], snp_dat_q[a]};
+      rsp_sel[a] = rsp_pick_i[a];
+      dat_sel[a] = dat_pick_i[a];
+      if ((int'(rsp_pick_i[a]) >= SnpSlots + NumLines) || !rsp_ready[a][rsp_sel[a]]) begin
+        for (int i = SnpSlots + NumLines - 1; i >= 0; i--) begin
+          if (rsp_ready[a][i]) begin
+            rsp_sel[a] = 3'(i);
+          end
+        end
+      end
+      if ((int'(dat_pick_i[a]) >= SnpSlots + NumLines) || !dat_ready[a][dat_sel[a]]) begin
+        for (int i = SnpSlots + NumLines - 1; i >= 0; i--) begin
+          if (dat_ready[a][i]) begin
+            dat_sel[a] = 3'(i);
+          end
+        end
+      end
+
+      rspi_valid[a] = 1'b0;
+      rspi_flit[a]  = '0;
+      if (rspi_cr_q[a] != '0) begin
+        if (int'(rsp_sel[a]) < SnpSlots) begin
+          rspi_valid[a] = snp_rsp_q[a][rsp_sel[a]];
+          rspi_flit[a]  = snp_rsp_flit_q[a][rsp_sel[a]];
+        end else if (int'(rsp_sel[a]) < SnpSlots + NumLines) begin
+          rspi_valid[a]       = ack_q[a][rsp_sel[a]-SnpSlots];
+          rspi_flit[a].opcode = RSPI_COMP_ACK;
+          rspi_flit[a].trk    = ack_trk_q[a][rsp_sel[a]-SnpSlots];
+        end
+      end
+      dati_valid[a] = 1'b0;
+      dati_flit[a]  = '0;
+      if (dati_cr_q[a] != '0) begin
+        if (int'(dat_sel[a]) < SnpSlots) begin
+          dati_valid[a] = snp_dat_q[a][dat_sel[a]];
+          dati_flit[a]  = snp_dat_flit_q[a][dat_sel[a]];
+        end else if (int'(dat_sel[a]) < SnpSlots + NumLines) begin
+          dati_valid[a] = cb_q[a][dat_sel[a]-SnpSlots];
+          dati_flit[a]  = cb_flit_q[a][dat_sel[a]-SnpSlots];
+        end
+      end
+    end
+  end
+
+  // credits returned to the home
+  for (genvar a = 0; a < NumAgents; a++) begin : g_credit
+    assign snp_credit[a]  = (snp_owe_q[a] != '0);
+    assign rspo_credit[a] = (rspo_owe_q[a] != '0);
+    assign dato_credit[a] = (dato_owe_q[a] != '0);
+  end
+
+  // agent state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cache_q        <= '{default: '{default: CS_I}};
+      copy_q         <= '{default: '{default: CS_I}};
+      out_q          <= '0;
+      out_op_q       <= '{default: '{default: REQ_READ_SHARED}};
+      out_qos_q      <= '0;
+      retried_q      <= '0;
+      out_age_q      <= '0;
+      retry_age_q    <= '0;
+      grants_q       <= '0;
+      snp_rsp_q      <= '0;
+      snp_rsp_flit_q <= '0;
+      snp_dat_q      <= '0;
+      snp_dat_flit_q <= '0;
+      ack_q          <= '0;
+      ack_trk_q      <= '0;
+      cb_q           <= '0;
+      cb_flit_q      <= '0;
+      req_cr_q       <= '0;
+      rspi_cr_q      <= '0;
+      dati_cr_q      <= '0;
+      snp_owe_q      <= '{default: CountW'(OfferSlots)};
+      rspo_owe_q     <= '{default: CountW'(OfferSlots)};
+      dato_owe_q     <= '{default: CountW'(OfferSlots)};
+    end else begin
+      for (int a = 0; a < NumAgents; a++) begin
+        // credits
+        req_cr_q[a] <= req_cr_q[a] + CountW'(req_credit[a]) - CountW'(req_valid[a]);
+        rspi_cr_q[a] <= rspi_cr_q[a] + CountW'(rspi_credit[a]) - CountW'(rspi_valid[a]);
+        dati_cr_q[a] <= dati_cr_q[a] + CountW'(dati_credit[a]) - CountW'(dati_valid[a]);
+        snp_owe_q[a] <= snp_owe_q[a] + CountW'(snp_valid[a]) - CountW'(snp_credit[a]);
+        rspo_owe_q[a] <= rspo_owe_q[a] + CountW'(rspo_valid[a]) - CountW'(rspo_credit[a]);
+        dato_owe_q[a] <= dato_owe_q[a] + CountW'(dato_valid[a]) - CountW'(dato_credit[a]);
+
+        // grants held per class, taken by a resend and added by CreditGrant
+        for (int c = 0; c < NumClasses; c++) begin
+          automatic logic take = req_fire[a] && resend[a] &&
+              (out_qos_q[a][req_sel[a]] == class_t'(c));
+          automatic logic give = rspo_valid[a] && (rspo_flit[a].opcode == RSPO_CREDIT_GRANT) &&
+              (rspo_flit[a].qos == class_t'(c));
+          grants_q[a][c] <= grants_q[a][c] + 3'(give) - 3'(take);
+        end
+
+        // ages
+        for (int l = 0; l < NumLines; l++) begin
+          out_age_q[a][l] <= (out_q[a][l] && !retried_q[a][l]) ?
+              out_age_q[a][l] + CountW'(out_age_q[a][l] != '1) : '0;
+          retry_age_q[a][l] <= (retried_q[a][l] && (grants_q[a][out_qos_q[a][l]] == '0)) ?
+              retry_age_q[a][l] + CountW'(retry_age_q[a][l] != '1) : '0;
+        end
+
+        // outbound messages leave
+        if (rspi_valid[a]) begin
+          if (int'(rsp_sel[a]) < SnpSlots) begin
+            snp_rsp_q[a][rsp_sel[a]] <= 1'b0;
+          end else begin
+            ack_q[a][rsp_sel[a]-SnpSlots] <= 1'b0;
+          end
+        end
+        if (dati_valid[a]) begin
+          if (int'(dat_sel[a]) < SnpSlots) begin
+            if (dati_flit[a].last) begin
+              snp_dat_q[a][dat_sel[a]] <= 1'b0;
+            end else begin
+              snp_dat_flit_q[a][dat_sel[a]].beat <= 1'b1;
+              snp_dat_flit_q[a][dat_sel[a]].last <= 1'b1;
+            end
+          end else begin
+            if (dati_flit[a].last) begin
+              cb_q[a][dat_sel[a]-SnpSlots] <= 1'b0;
+            end else begin
+              cb_flit_q[a][dat_sel[a]-SnpSlots].beat <= 1'b1;
+              cb_flit_q[a][dat_sel[a]-SnpSlots].last <= 1'b1;
+            end
+          end
+        end
+
+        // new request or resend
+        if (req_fire[a]) begin
+          automatic lsel_t sel = req_sel[a];
+          out_q[a][sel] <= 1'b1;
+          if (resend[a]) begin
+            retried_q[a][sel] <= 1'b0;
+          end else begin
+            out_op_q[a][sel]  <= new_op[a];
+            out_qos_q[a][sel] <= req_qos_i[a];
+            if (new_op[a] inside {REQ_WRITE_BACK_FULL, REQ_EVICT}) begin
+              cache_q[a][sel] <= CS_I;
+            end
+            if (new_op[a] == REQ_WRITE_BACK_FULL) begin
+              copy_q[a][sel] <= cache_q[a][sel];
+            end
+          end
+        end
+
+        // silent drop of a clean line
+        if (drop_go_i[a] && !req_fire[a] && !snp_here[a] && !out_q[a][req_sel[a]] &&
+            (cache_q[a][req_sel[a]] inside {CS_E, CS_S})) begin
+          cache_q[a][req_sel[a]] <= CS_I;
+        end
+
+        // snoops, answered from the copy-back buffer while a write-back waits for its DBID
+        if (snp_valid[a]) begin
+          automatic lsel_t      sel = lsel_t'(snp_flit[a].line - line_t'(1));
+          automatic logic       from_copy = out_q[a][sel] &&
+              (out_op_q[a][sel] == REQ_WRITE_BACK_FULL);
+          automatic cstate_e    prior = from_copy ? copy_q[a][sel] : cache_q[a][sel];
+          automatic cstate_e    next = prior;
+          automatic logic       fwd_data = 1'b0;
+          automatic logic       home_data = 1'b0;
+          automatic cstate_e    fwd_grant = CS_S;
+          automatic rspi_flit_t rsp = '0;
+          automatic dati_flit_t dat = '0;
+          if (prior != CS_I) begin
+            unique case (snp_flit[a].opcode)
+              SNP_SHARED: begin
+                fwd_data  = (prior != CS_S);
+                fwd_grant = CS_S;
+                next     = is_dirty(prior) ? CS_O : CS_S;
+              end
+              SNP_UNIQUE: begin
+                if (snp_flit[a].fwd) begin
+                  fwd_data  = (prior != CS_S);
+                  fwd_grant = is_dirty(prior) ? CS_M : CS_E;
+                end else begin
+                  home_data = is_dirty(prior);
+                end
+                next = CS_I;
+              end
+              SNP_ONCE: begin
+                home_data = (prior != CS_S);
+              end
+              SNP_CLEAN_SHARED: begin
+                home_data = is_dirty(prior);
+                next     = CS_S;
+              end
+              default: begin
+                home_data = is_dirty(prior) && (snp_flit[a].opcode == SNP_CLEAN_INVALID);
+                next     = CS_I;
+              end
+            endcase
+          end
+          rsp.opcode    = RSPI_SNP_RESP;
+          rsp.trk       = snp_flit[a].trk;
+          rsp.kept      = next;
+          rsp.fwded     = fwd_data;
+          rsp.data_home = home_data;
+          rsp.dirty     = is_dirty(prior);
+          dat.opcode    = fwd_data ? DATI_FWD_DATA : DATI_SNP_DATA;
+          dat.trk       = snp_flit[a].trk;
+          dat.fwd_agent = snp_flit[a].fwd_agent;
+          dat.fwd_txn_id = snp_flit[a].fwd_txn_id;
+          dat.grant     = fwd_grant;
+          dat.dirty     = home_data && is_dirty(prior);
+          snp_rsp_q[a][snp_flit[a].trk]      <= 1'b1;
+          snp_rsp_flit_q[a][snp_flit[a].trk] <= rsp;
+          if (fwd_data || home_data) begin
+            snp_dat_q[a][snp_flit[a].trk]      <= 1'b1;
+            snp_dat_flit_q[a][snp_flit[a].trk] <= dat;
+          end
+          if (from_copy) begin
+            copy_q[a][sel] <= next;
+          end else begin
+            cache_q[a][sel] <= next;
+          end
+        end
+
+        // responses
+        if (rspo_valid[a]) begin
+          automatic lsel_t sel = lsel_t'(rspo_flit[a].txn_id);
+          unique case (rspo_flit[a].opcode)
+            RSPO_RETRY_ACK: begin
+              retried_q[a][sel] <= 1'b1;
+            end
+            RSPO_CREDIT_GRANT: begin
+            end
+            RSPO_COMP_DBID: begin
+              automatic cstate_e kept = copy_q[a][sel];
+              out_q[a][sel] <= 1'b0;
+              cb_q[a][sel] <= 1'b1;
+              cb_flit_q[a][sel] <= '0;
+              cb_flit_q[a][sel].opcode <= (kept == CS_I) ? DATI_COPY_CANCEL : DATI_COPY_BACK;
+              cb_flit_q[a][sel].trk <= rspo_flit[a].trk;
+              cb_flit_q[a][sel].dirty <= is_dirty(kept);
+              cb_flit_q[a][sel].last <= (kept == CS_I);
+              copy_q[a][sel] <= CS_I;
+            end
+            default: begin
+              automatic cstate_e held = cache_q[a][sel];
+              out_q[a][sel] <= 1'b0;
+              if (out_op_q[a][sel] == REQ_CLEAN_UNIQUE) begin
+                cache_q[a][sel] <= ((held == CS_O) || (rspo_flit[a].grant == CS_M)) ? CS_M : CS_E;
+              end else if (out_op_q[a][sel] == REQ_MAKE_UNIQUE) begin
+                cache_q[a][sel] <= CS_M;
+              end
+              if (out_op_q[a][sel] inside {REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE}) begin
+                ack_q[a][sel]     <= 1'b1;
+                ack_trk_q[a][sel] <= rspo_flit[a].trk;
+              end
+            end
+          endcase
+        end
+
+        // line data, acted on at its last beat
+        if (dato_valid[a] && dato_flit[a].last) begin
+          automatic lsel_t   sel = lsel_t'(dato_flit[a].txn_id);
+          automatic cstate_e held = cache_q[a][sel];
+          out_q[a][sel]     <= 1'b0;
+          ack_q[a][sel]     <= 1'b1;
+          ack_trk_q[a][sel] <= dato_flit[a].trk;
+          if ((out_op_q[a][sel] == REQ_CLEAN_UNIQUE) && (held inside {CS_S, CS_O})) begin
+            cache_q[a][sel] <= ((held == CS_O) || (dato_flit[a].grant == CS_M)) ? CS_M : CS_E;
+          end else begin
+            cache_q[a][sel] <= dato_flit[a].grant;
+          end
+        end
+      end
+    end
+  end
+
+  // SF shadow
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sf_q <= '0;
+    end else if (u_top.u_req_pipe.u_sf_array.wr_valid_i) begin
+      sf_q <= u_top.u_req_pipe.u_sf_array.wr_words_i;
+    end
+  end
+
+  // tracker view
+  trk_phase_e  [NumTrackers-1:0] trk_phase;
+  line_t       [NumTrackers-1:0] trk_line;
+  agent_mask_t [NumTrackers-1:0] trk_snp_owed;
+
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_trk_view
+    assign trk_phase[t] = u_top.u_trackers.phase[t];
+    assign trk_line[t] = u_top.u_trackers.line[t];
+    assign trk_snp_owed[t] = u_top.u_snoop.answer_q[t] |
+        ({NumAgents{u_top.u_trackers.g_entry[t].u_entry.work_q.snp_send}} &
+         u_top.u_trackers.g_entry[t].u_entry.snp_targets_q);
+  end
+
+  // legal agents and memory never cause an error report
+  logic        no_error;
+
+  assign no_error = !(u_top.ingress_err_valid || u_top.trk_err_valid || u_top.snp_err_valid ||
+                      u_top.rsp_in_err_valid || u_top.data_err_valid || u_top.mem_err_valid);
+
+  // properties
+  logic        one_active;
+  logic        included;
+  logic        completes;
+  logic        granted;
+
+  always_comb begin
+    one_active = 1'b1;
+    for (int i = 0; i < NumTrackers; i++) begin
+      for (int j = i + 1; j < NumTrackers; j++) begin
+        if ((trk_phase[i] == TRK_EXEC) && (trk_phase[j] == TRK_EXEC) &&
+            (trk_line[i] == trk_line[j])) begin
+          one_active = 1'b0;
+        end
+      end
+    end
+
+    included = 1'b1;
+    for (int a = 0; a < NumAgents; a++) begin
+      for (int l = 0; l < NumLines; l++) begin
+        automatic logic listed = 1'b0;
+        for (int w = 0; w < SfWays; w++) begin
+          automatic sf_entry_t entry = word_entry(sf_q[w]);
+          if ((entry.state != SF_I) && (entry.tag == line_tag(model_line(lsel_t'(l)))) &&
+              entry.sharers[a]) begin
+            listed = 1'b1;
+          end
+        end
+        for (int t = 0; t < NumTrackers; t++) begin
+          if ((trk_phase[t] == TRK_EXEC) && (trk_line[t] == model_line(lsel_t'(l))) &&
+              trk_snp_owed[t][a]) begin
+            listed = 1'b1;
+          end
+        end
+        if ((cache_q[a][l] != CS_I) && !listed) begin
+          included = 1'b0;
+        end
+      end
+    end
+
+    completes = 1'b1;
+    granted   = 1'b1;
+    for (int a = 0; a < NumAgents; a++) begin
+      for (int l = 0; l < NumLines; l++) begin
+        if (out_age_q[a][l] > CountW'(CompBound)) begin
+          completes = 1'b0;
+        end
+        if (retry_age_q[a][l] > CountW'(GrantBound)) begin
+          granted = 1'b0;
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // the proof starts in reset and then leaves it for good
+  logic past_valid_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    past_valid_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_ni == past_valid_q);
+    if (rst_ni) begin
+      cover (dato_valid != '0);
+      cover (rspi_valid != '0);
+      assert (no_error);
+      assert (one_active);
+      assert (included);
+      assert (completes);
+      assert (granted);
+    end
+  end
+`else
+  `NHN_ASSERT(a_formal_no_error, no_error)
+  `NHN_ASSERT(a_formal_one_active, one_active)
+  `NHN_ASSERT(a_formal_inclusion, included)
+  `NHN_ASSERT(a_formal_completion_bound, completes)
+  `NHN_ASSERT(a_formal_grant_bound, granted)
+`endif
+
+endmodule
