@@ -38,5 +38,5 @@ fi
 "$VERILATOR_COVERAGE" --write-info "$out/merged.info" "$out/merged.dat" || exit 1
 
 python3 scripts/coverage_report.py "$out/merged.info" "$exclusions" "$GOAL" "$PWD" || status=1
-python3 scripts/cover_points.py "$out/merged.dat" || true
+python3 scripts/cover_points.py "$out/merged.dat" || status=1
 exit $status

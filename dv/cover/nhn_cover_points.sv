@@ -18,7 +18,7 @@ module nhn_cover_points
     input line_t       [NumTrackers-1:0] trk_line,
     input trk_mask_t                     trk_way_valid,
     input way_t        [NumTrackers-1:0] trk_way,
-    input agent_mask_t                   connected,
+    input agent_mask_t                   port_connected,
     input agent_mask_t                   snp_owed
 );
 
@@ -91,7 +91,7 @@ module nhn_cover_points
     end else begin
       disconnect_owed <= 1'b0;
       for (int a = 0; a < NumAgents; a++) begin
-        if (!connected[a] && snp_owed[a]) begin
+        if (!port_connected[a] && snp_owed[a]) begin
           disconnect_owed <= 1'b1;
         end
       end

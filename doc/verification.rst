@@ -1,0 +1,128 @@
+Proofs and coverage
+===================
+
+The formal build (2 agents, 4 trackers, one 2-way set, ``rtl/nhn_formal.f``) is
+checked by SymbiYosys through a harness, ``formal/nhn_formal_tb.sv``, that places
+``nhn_top`` between two model agents and a model memory. ``make formal`` runs the
+proof tasks of ``formal/nhn_formal.sby`` and then runs the same harness in Verilator
+with its choices drawn at random, where every property is checked again as a
+concurrent assertion. ``make coverage`` runs the test plan of ``make test`` with
+Verilator coverage and reports line, branch and cover-point figures. CI runs both
+after the tests.
+
+Formal harness
+--------------
+
+Each agent keeps its MOESI state for two lines, both in the single SF set. The agents
+follow the agent rules and the snoop table of the specification, and send only a
+subset of the legal requests:
+
+* ReadShared, ReadUnique, CleanInvalid and MakeInvalid from I
+* CleanUnique and MakeUnique from S or O
+* WriteBackFull from M or O, with snoops answered from the copy-back buffer until
+  CompDBIDResp, and then CopyBack or CopyCancel as the snoops left the line
+* Evict from E or S, and the silent drop of an E or S line
+
+A retried request is resent with ``granted`` set as soon as the agent holds a grant
+of its class. An agent returns its SNP, RSP_OUT and DAT_OUT credits one per cycle,
+offers two slots on each, and sends a waiting snoop response, CompAck or data beat
+whenever it holds the credit, in an order chosen by the solver. A request is held
+back in the cycle in which a snoop to its line arrives. The memory is always ready,
+answers reads and writes in issue order, and returns free read data.
+
+The harness does not send WriteCleanFull, CleanShared or atomics, and leaves the I/O
+port and the APB port idle, so the connect sequencer, the I/O line operations and the
+atomic unit are not exercised.
+
+Properties
+----------
+
+Inclusion is stated against the logical SF, which the harness rebuilds from the
+posted writes of P4. A tracker lists an agent while a snoop to it is deferred in the
+tracker or unanswered in the snoop unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Statement
+   * - ``no_error``
+     - No unit reports a protocol or memory error.
+   * - ``one_active``
+     - No two trackers in ``TRK_EXEC`` hold the same line.
+   * - ``included``
+     - Every line an agent holds in S, E, O or M is listed for that agent by a valid
+       SF entry with its tag, or by an executing tracker of the line.
+   * - ``completes``
+     - A request that was not retried receives its last completion message within
+       256 cycles of being sent.
+   * - ``granted``
+     - An agent with a retried request and no grant of its class receives a
+       CreditGrant of that class within 64 cycles.
+
+The two bounds are the harness's own figures for the formal build with these agents
+and this memory. The grant bound of the specification is larger for this build,
+because it scales with the aging threshold of 64 cycles and the longest tracker hold
+time.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Engine
+     - Depth or length
+     - Result
+   * - ``bmc`` task, all five properties
+     - smtbmc with bitwuzla
+     - 16 cycles from reset
+     - pass
+   * - ``cover`` task, first CompData and first agent response
+     - smtbmc with bitwuzla
+     - 16 cycles
+     - both reached
+   * - Verilator run of the harness, concurrent assertions
+     - random choices, seeds 1 and 2
+     - 200,000 cycles each
+     - pass
+
+The proof is bounded. At 16 cycles from reset the first requests complete, but no
+snoop is issued yet, so the bounded proof of ``included`` and ``one_active`` covers
+only the first transactions, and the two bounds are longer than the depth and are
+not reached by it. Deeper traces, snoops, retries, grants and both bounds are checked
+only by the Verilator runs, which issue about 30,000 requests, 10,000 snoops and
+3,500 retries per seed. No unbounded proof (k-induction or PDR) was attempted.
+
+Coverage
+--------
+
+``make coverage`` builds every bench of the test plan with ``--coverage-line`` and
+``--coverage-user``, runs each test with its own data file, merges them with
+``verilator_coverage`` and counts the lines and branches of the files under
+``rtl/``. The goal is 90% of each. Points are excluded by file and line in
+``dv/coverage_exclusions.txt``, each with its reason. The target prints the figures
+and fails below the goal.
+
+The test plan's cover points are SVA cover properties in
+``dv/cover/nhn_cover_points.sv``, bound to ``nhn_top`` in the coverage build only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Event
+   * - ``c_wb_crossing_snp_unique``
+     - A SnpUnique to an agent for the line of its WriteBackFull before its
+       CompDBIDResp.
+   * - ``c_victim_beside_live``
+     - An eviction taken while another way of its set is held by a live tracker.
+   * - ``c_atomic_coarse``
+     - An atomic that snoops more than one holder under a pair vector.
+   * - ``c_io_partial_owned``
+     - An I/O partial write that snoops a holder.
+   * - ``c_disconnect_owed``
+     - An agent disconnected while a snoop response from it is owed.
