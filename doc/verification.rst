@@ -78,21 +78,22 @@ Results
      - Result
    * - ``bmc`` task, all five properties
      - smtbmc with bitwuzla
-     - 16 cycles from reset
+     - 14 cycles from reset
      - pass
-   * - ``cover`` task, first CompData and first agent response
+   * - ``cover`` task, first CompData to an agent
      - smtbmc with bitwuzla
-     - 16 cycles
-     - both reached
+     - 12 cycles
+     - reached at cycle 11
    * - Verilator run of the harness, concurrent assertions
      - random choices, seeds 1 and 2
      - 200,000 cycles each
      - pass
 
-The proof is bounded. At 16 cycles from reset the first requests complete, but no
-snoop is issued yet, so the bounded proof of ``included`` and ``one_active`` covers
-only the first transactions, and the two bounds are longer than the depth and are
-not reached by it. Deeper traces, snoops, retries, grants and both bounds are checked
+The proof is bounded and shallow. The first CompData reaches an agent 11 cycles after
+reset, the first CompAck follows at 13, and no snoop is issued within 14 cycles, so
+the bounded proof of ``included``, ``one_active`` and ``no_error`` covers only the
+first read transactions, and the two bounds are longer than the depth and are not
+reached by it. Deeper traces, snoops, retries, grants and both bounds are checked
 only by the Verilator runs, which issue about 30,000 requests, 10,000 snoops and
 3,500 retries per seed. No unbounded proof (k-induction or PDR) was attempted.
 

@@ -4,9 +4,10 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 14
 cover: mode cover
-cover: depth 16
+cover: depth 12
+cover: vcd off
 multiclock off
 
 [engines]

@@ -10,25 +10,25 @@ module nhn_formal_sim
 
   localparam int unsigned Cycles = 200000;
 
-  logic                                 clk;
-  logic                                 rst_n;
-  agent_mask_t                          req_go;
-  logic        [NumAgents-1:0]          req_line;
-  logic        [NumAgents-1:0][    3:0] req_op;
-  class_t      [NumAgents-1:0]          req_qos;
-  agent_mask_t                          drop_go;
-  logic        [NumAgents-1:0][    2:0] rsp_pick;
-  logic        [NumAgents-1:0][    2:0] dat_pick;
-  logic        [ AxiDataW-1:0]          mem_rdata;
+  logic                             clk;
+  logic                             rst_n;
+  agent_mask_t                      req_go;
+  logic        [NumAgents-1:0]      req_line;
+  logic        [NumAgents-1:0][2:0] req_op;
+  class_t      [NumAgents-1:0]      req_qos;
+  agent_mask_t                      drop_go;
+  logic        [NumAgents-1:0][2:0] rsp_pick;
+  logic        [NumAgents-1:0][2:0] dat_pick;
+  logic        [ AxiDataW-1:0]      mem_rdata;
 
-  int unsigned                          seed;
-  int unsigned                          load;
-  int unsigned                          requests;
-  int unsigned                          snoops;
-  int unsigned                          retries;
-  int unsigned                          grants;
-  int unsigned                          max_comp;
-  int unsigned                          max_grant;
+  int unsigned                      seed;
+  int unsigned                      load;
+  int unsigned                      requests;
+  int unsigned                      snoops;
+  int unsigned                      retries;
+  int unsigned                      grants;
+  int unsigned                      max_comp;
+  int unsigned                      max_grant;
 
   nhn_formal_tb #(
       .CompBound (CompBound),
@@ -56,7 +56,7 @@ module nhn_formal_sim
     for (int a = 0; a < NumAgents; a++) begin
       req_go[a]   <= ($urandom % 100) < load;
       req_line[a] <= 1'($urandom);
-      req_op[a]   <= 4'($urandom);
+      req_op[a]   <= 3'($urandom);
       req_qos[a]  <= class_t'($urandom);
       drop_go[a]  <= ($urandom % 100) < 2;
       rsp_pick[a] <= 3'($urandom);
@@ -150,8 +150,8 @@ module nhn_formal_sim
     load = 90;
     repeat (Cycles / 2) @(posedge clk);
 
-    $display("formal harness: %0d requests, %0d snoops, %0d retries, %0d grants", requests,
-             snoops, retries, grants);
+    $display("formal harness: %0d requests, %0d snoops, %0d retries, %0d grants", requests, snoops,
+             retries, grants);
     $display("formal harness: longest completion %0d cycles, longest wait for a grant %0d cycles",
              max_comp, max_grant);
     if ((requests == 0) || (snoops == 0)) begin

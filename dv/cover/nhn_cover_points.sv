@@ -63,8 +63,11 @@ module nhn_cover_points
   always_comb begin
     victim_beside_live = 1'b0;
     for (int t = 0; t < NumTrackers; t++) begin
-      if (act_valid && act.evict_valid && trk_busy[t] && trk_way_valid[t] &&
-          (line_set(trk_line[t]) == line_set(act.evict_line)) && (trk_way[t] != act.way)) begin
+      if (act_valid && act.evict_valid && trk_busy[t] && trk_way_valid[t] && (line_set(
+              trk_line[t]
+          ) == line_set(
+              act.evict_line
+          )) && (trk_way[t] != act.way)) begin
         victim_beside_live = 1'b1;
       end
     end
@@ -73,8 +76,11 @@ module nhn_cover_points
   // an atomic that invalidates more than one holder, one of them dirty under a pair vector
   logic atomic_coarse;
 
-  assign atomic_coarse = act_valid && (act.act == ACT_EXECUTE) && is_atomic(act.req.opcode) &&
-      act.snp_valid && ($countones(act.snp_targets) > 1) && SfPairVector;
+  assign atomic_coarse = act_valid && (act.act == ACT_EXECUTE) && is_atomic(
+      act.req.opcode
+  ) && act.snp_valid && ($countones(
+      act.snp_targets
+  ) > 1) && SfPairVector;
 
   // an I/O partial write that snoops an owner
   logic io_partial_owned;

@@ -86,11 +86,13 @@ answered) and the AXI4 I/O-coherent port (held idle: it accepts nothing).
 | `make lint` | Verilator -Wall and slang on the large, small and formal builds |
 | `make test` | unit and top-level tests of both builds, prints the measured targets |
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net |
+| `make coverage` | the test plan with Verilator line, branch and cover-point coverage, against a goal of 90% of the RTL's lines and branches |
+| `make formal` | SymbiYosys bounded proofs on the formal build, and the same properties as concurrent assertions in a random Verilator run of the proof harness |
 | `make mutants` | the mutation table in dv/mutants.tsv |
 | `make model` | the rumur protocol and pipeline models (not part of CI) |
 | `make synth` | OpenROAD flow synthesis of the large build (`SYNTH_BUILD=small` for the other) on ASAP7, with the SF storage counted from the netlist's macros (not part of CI) |
 
-The test command is `make test`; `.ci/run` runs lint, elab, the CI mutants and test.
+The test command is `make test`; `.ci/run` runs lint, elab, the CI mutants, test, coverage and formal.
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, rumur 2025.02 (`make model` only, `apt-get install rumur`), and the OpenROAD flow scripts for `make synth`.
 
 ## Measured results
