@@ -90,8 +90,9 @@ Results
      - pass
 
 The proof is bounded and shallow. The first CompData reaches an agent 11 cycles after
-reset, the first CompAck follows at 13, and no snoop is issued within 14 cycles, so
-the bounded proof of ``included``, ``one_active`` and ``no_error`` covers only the
+reset and the first CompAck at 13. A cover run found no snoop within 13 cycles,
+because a snoop needs a line that an earlier transaction has granted, so the bounded
+proof of ``included``, ``one_active`` and ``no_error`` covers only the
 first read transactions, and the two bounds are longer than the depth and are not
 reached by it. Deeper traces, snoops, retries, grants and both bounds are checked
 only by the Verilator runs, which issue about 30,000 requests, 10,000 snoops and

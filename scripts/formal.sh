@@ -18,18 +18,19 @@ for tool in "$SBY" yosys bitwuzla "$VERILATOR"; do
 done
 
 # proofs, one sby task per job
-start=$SECONDS
 for task in bmc cover; do
   "$SBY" -f -d "$out/$task" formal/nhn_formal.sby "$task" >"$out/$task.log" 2>&1 &
 done
 wait
 for task in bmc cover; do
-  result=$(cat "$out/$task/status" 2>/dev/null || echo "no status")
-  echo "formal $task: $result ($((SECONDS - start)) s, see $out/$task.log)"
+  result=$(awk '{print $1}' "$out/$task/status" 2>/dev/null || echo "no status")
+  elapsed=$(sed -n 's/.*Elapsed clock time \[[^]]*\]: //p' "$out/$task.log" | tail -n 1)
+  echo "formal $task: ${result:-no status} (${elapsed:-no time}, see $out/$task.log)"
   [[ $result == PASS* ]] || status=1
 done
 
 # the same properties as concurrent assertions, on long random runs of the harness
+mkdir -p "$out/sim"
 # shellcheck disable=SC2086
 if $VERILATOR $VERILATOR_SIM_FLAGS -Mdir "$out/sim/obj" -o sim -f rtl/nhn_formal.f \
     formal/nhn_formal_tb.sv formal/nhn_formal_sim.sv --top-module nhn_formal_sim \
