@@ -144,8 +144,10 @@ Each line names what fails or is missing and why.
   flow were not run to completion for this landing. Paths that look long (64-wide
   round-robin arbiters in the snoop unit, the P3 decision, grant selection in the
   ingress) are unverified.
-- The SymbiYosys proofs, coverage collection and the gate-level check are not written
-  yet; CI runs lint, test, elab and the mutants.
+- The SymbiYosys proof on the formal build is bounded to 14 cycles from reset, which
+  ends before the first snoop. Snoops, retries and the completion and grant bounds
+  are checked only by Verilator runs of the proof harness (doc/verification.rst).
+- The gate-level check is not written yet.
 - `.ci/run` took 18 minutes on an 8-core machine (four jobs), 16 of them building and
   running the 27 CI mutants one Verilator build each, against an aim of ten minutes.
   On a 2-core machine it will take longer.
