@@ -75,19 +75,26 @@ Results
    * - Check
      - Engine
      - Depth or length
+     - Time
      - Result
    * - ``bmc`` task, all five properties
      - smtbmc with bitwuzla
      - 14 cycles from reset
+     - 128 s
      - pass
    * - ``cover`` task, first CompData to an agent
      - smtbmc with bitwuzla
      - 12 cycles
+     - 136 s
      - reached at cycle 11
    * - Verilator run of the harness, concurrent assertions
      - random choices, seeds 1 and 2
      - 200,000 cycles each
-     - pass
+     - 31 s to build, 5 s per run
+     - pass, longest completion 97 cycles, longest wait for a grant 16 cycles
+
+The two proof tasks run side by side, and ``make formal`` took 172 s in all on an
+8-core machine shared with other builds.
 
 The proof is bounded and shallow. The first CompData reaches an agent 11 cycles after
 reset and the first CompAck at 13. A cover run found no snoop within 13 cycles,
