@@ -135,3 +135,7 @@ The test plan's cover points are SVA cover properties in
      - An I/O partial write that snoops a holder.
    * - ``c_disconnect_owed``
      - An agent disconnected while a snoop response from it is owed.
+
+The full coverage run was not completed for this landing, so no figure is given for
+the whole plan. The smoke and crossing tests of the small build alone reach 86.2% of
+lines and 80.9% of branches, with no exclusion, and hit none of the cover points.
