@@ -95,11 +95,13 @@ All units of the requirements are built.
 | `make lint` | Verilator -Wall and slang on the large, small and formal builds |
 | `make test` | unit and top-level tests of both builds, prints the measured targets |
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net |
+| `make coverage` | the test plan with Verilator line, branch and cover-point coverage, against a goal of 90% of the RTL's lines and branches (not part of CI) |
+| `make formal` | SymbiYosys bounded proofs on the formal build, and the same properties as concurrent assertions in a random Verilator run of the proof harness |
 | `make mutants` | the mutation table in dv/mutants.tsv; each mutant is built in its test's build only, under ccache when it is installed |
 | `make model` | the rumur protocol and pipeline models (not part of CI) |
 | `make synth` | OpenROAD flow synthesis of both builds on ASAP7 (`SYNTH_BUILDS=small` for one), then area, macros, SF bits per tracked line counted from the netlist's macros, and setup timing at 450 MHz (not part of CI) |
 
-The test command is `make test`; `.ci/run` runs lint, elab, the CI mutants and test.
+The test command is `make test`; `.ci/run` runs lint, elab, the CI mutants, test and formal.
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, ccache (`.ci/run` installs it), rumur 2025.02 (`make model` only, `apt-get install rumur`), and the OpenROAD flow scripts for `make synth`.
 
 ## Measured results
@@ -238,11 +240,15 @@ Each line names what fails or is missing and why.
   slack about -2.3 ns in the large build): the tracker counts feed the per-class
   admission compares, the class choice, the round robin and the offer register in one
   cycle. The counts and the per-class admission results are to be registered.
-- With granted resends arriving back to back from one class alone, the free trackers
-  were seen one below the eviction reserve with no eviction live. The admission check
-  is suspected to see a tracker count one cycle behind the P0 allocation. Not fixed.
-- The SymbiYosys proofs, coverage collection and the gate-level check are not written
-  yet; CI runs lint, test, elab and the mutants.
+- The SymbiYosys proof on the formal build is bounded to 14 cycles from reset, which
+  ends before the first snoop. Snoops, retries and the completion and grant bounds
+  are checked only by Verilator runs of the proof harness (doc/verification.rst).
+- Coverage is not part of CI and its figures for the whole test plan are not measured:
+  the coverage build of the large testbench did not finish within 40 minutes on a
+  loaded machine. Two small-build tests alone reach 86.2% of lines and 80.9% of
+  branches. Three cover points (c_atomic_coarse, c_io_partial_owned,
+  c_disconnect_owed) have no test that can reach them yet.
+- The gate-level check is not written yet.
 - `.ci/run` has not been timed on an idle four-core machine. With four jobs on an 8-core
   machine that carried a load of about 20 it took 30.4 minutes: lint 95 s, elab 53 s,
   mutants 1103 s (280 s for the two baseline benches, 822 s for the 27 mutants) and test
