@@ -771,12 +771,26 @@
       apb_expect(RegConnectCtrl, connect_ctrl, '1, "CONNECT_CTRL after a disconnect");
     endtask
 
+    function bit credits_full(agent_mask_t mask);
+      foreach (env.agents[a]) begin
+        if (!mask[a]) continue;
+        if (env.agents[a].req_credits != ReqCredits || env.agents[a].rspi_credits != RspInCredits ||
+            env.agents[a].dati_credits != DatInCredits)
+          return 0;
+      end
+      return 1;
+    endfunction
+
     // the connect is seen in the next cycle, and every credit is offered exactly once
     task connect_agents(agent_mask_t mask);
       write_connect(mask, 1);
       apb_expect(RegConnectStatus, connect_ctrl, '1, "CONNECT_STATUS after a connect");
       apb_expect(RegConnectBusy, 32'h0, apb_data_t'(mask), "CONNECT_BUSY after a connect");
       wait_cycles(40);
+      // a snoop to a pair-vector partner may hold an RSP_IN credit for a few cycles, so the
+      // count is taken once every masked agent is full or 200 cycles have passed; an
+      // over-offered credit fails in the agent model when it arrives
+      for (int waited = 0; waited < 200 && !credits_full(mask); waited++) wait_cycles(1);
       foreach (env.agents[a]) begin
         nhn_tb_agent agent = env.agents[a];
         if (!mask[a]) continue;
