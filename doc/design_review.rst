@@ -5,8 +5,7 @@ The plan was reviewed twice against the requirements before the RTL was written.
 Findings R1 to R12 come from the first review and S1 to S6 from the second. Every
 finding was shown with a failing case and is resolved in the plan and the interface
 specification. Tests are named ``<build>/<test>`` as listed in ``dv/tb/tests.list``.
-A finding on a unit that is not built yet has its rule in the specification and its
-test planned with that unit. The model counterexamples and their tests are listed in
+The model counterexamples and their tests are listed in
 the model results document.
 
 .. list-table::
@@ -72,14 +71,16 @@ the model results document.
      - Owed and issued grants count as outstanding. Disconnect keeps granting and
        waits for completion before the sweep.
      - ``large/ctrl/connect``, ``small/ctrl/connect`` (no sweep while the agent holds a
-       request, grant, transaction or owed snoop response). The top-level test with a
-       retried WriteBackFull is planned
+       request, grant, transaction or owed snoop response), and ``large/connect_mission``,
+       ``small/connect_mission`` (an agent disconnecting with a retried WriteBackFull and
+       an unanswered snoop; the written data reaches memory)
    * - R7
      - An idle agent is disconnected and reconnected and receives its credits
        twice, so its third request overruns the buffer.
      - critical
      - Disconnect ends with every credit counter at zero on both sides.
-     - the top-level connect, disconnect and reconnect test under full credit is planned
+     - ``large/connect_sequence``, ``small/connect_sequence`` and ``connect_many`` in both
+       builds (each credit offered exactly once after a reconnect)
    * - R8
      - A partial I/O write to an uncached line gets an R error, the merged line is
        written and B returns OKAY.
@@ -107,7 +108,8 @@ the model results document.
      - ``tput_*_c4`` in both builds (agents spread over four classes). ``retry_starve``,
        ``retry_reserve_zero`` and ``retry_reserve_two`` in both builds (one class busy
        alone holds every tracker outside the eviction reserve, and a class with demand
-       gets its reservation). The formal grant bound is planned
+       gets its reservation). The grant bound is checked by the Verilator run of the proof
+       harness (``make formal``); the bounded proof is too shallow to reach it
    * - R11
      - Read at P0 and write at P4 on one bank port collide on sequential streams,
        capping the pipeline at 0.8 passes per cycle.
@@ -152,8 +154,8 @@ the model results document.
      - The agent leaves the snoop target sets and its pending snoops drain before
        its credits are cleared.
      - ``large/ctrl/connect``, ``small/ctrl/connect`` (ports stay open while a snoop is
-       owed or a transaction live at the mask is unfinished). The top-level test is
-       planned
+       owed or a transaction live at the mask is unfinished), and ``large/connect_mission``,
+       ``small/connect_mission`` (a snoop left unanswered during the disconnect)
    * - S5
      - Two same-ID I/O writes to one line are reordered by a retry or by class
        selection, and the older data wins.

@@ -240,6 +240,12 @@ Each line names what fails or is missing and why.
   slack about -2.3 ns in the large build): the tracker counts feed the per-class
   admission compares, the class choice, the round robin and the offer register in one
   cycle. The counts and the per-class admission results are to be registered.
+- With granted resends arriving back to back from one class alone, the free trackers
+  drop one below the eviction reserve with no eviction live (`large retry_starve_prompt`):
+  a granted request waiting in the offer register is still counted as backed by a
+  draining tracker although it takes a free one. A fix that leaves that grant out of
+  the backing passed the retry tests, but with it `small random_io_bp` seed 8 saw a
+  CreditGrant with no grant owed, so it is held back.
 - The SymbiYosys proof on the formal build is bounded to 14 cycles from reset, which
   ends before the first snoop. Snoops, retries and the completion and grant bounds
   are checked only by Verilator runs of the proof harness (doc/verification.rst).
