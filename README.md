@@ -86,6 +86,7 @@ All units of the requirements are built.
 | doc/architecture.rst | units, pipeline, storage and budgets |
 | doc/design_review.rst | review findings, fixes and the tests that cover them |
 | doc/models.rst | protocol and pipeline model results |
+| doc/verification.rst | proofs, proof harness and coverage |
 | sw/include/nhn_regs.h | register offsets and fields for software |
 
 ## Running
@@ -142,12 +143,22 @@ so 0.5 lines per cycle is its ceiling in each direction.
 
 With the SF full the small build keeps 15.0 of its 16 trackers busy, 0.45 of them
 evicting, at 0.17 pipeline passes per cycle; the small build's SF-full figures have
-almost no margin. Of the first 30 rows of dv/mutants.tsv, 27 are killed by their named
-tests, each in the small build, and run in CI (`make mutants MUTANTS_ARGS=--ci`), 2 are
-waived as equivalent with the reason in the table, and 1 (M14) survived every large-build
-top-level test it was run against. The control unit's share, M31 to M35, was drawn from
-its own files when its bench tests first passed, and every one is killed by those tests
-and runs in CI. `make model` passes both
+almost no margin.
+
+The I/O port's line bandwidth at the top level, with bursts of four lines on 16 IDs
+against the 120-cycle memory, is printed by `make test` (`io_bandwidth`): 0.051 lines
+per cycle for reads and 0.050 for writes in the large build, 0.022 and 0.022 in the
+small build. The line slots bound it (see the known issues).
+
+dv/mutants.tsv holds rows M01 to M45. M04 and M08 left the table because the atomic
+unit rewrote their lines. M31 to M35 (control unit), M36 to M41 (I/O port) and M42 to
+M45 (atomic unit) were drawn with scripts/mutants_draw.py from each unit's own files
+once its tests passed. 40 rows are killed by their named tests and run in CI
+(`make mutants MUTANTS_ARGS=--ci`), most of them in the small build. M07 and M45 are
+waived as equivalent with the reason in the table, and M14 survives (see the known
+issues). `make formal` passes: the bounded proof
+(depth 14) and its cover task, and the proof harness run in Verilator for two seeds
+(doc/verification.rst). `make model` passes both
 models (results in doc/models.rst). `make lint` and `make elab` pass on the large, small
 and formal builds and the two shipped builds respectively.
 
