@@ -234,13 +234,10 @@ Each line names what fails or is missing and why.
   request-pipeline unit bench ties the new hazard inputs off, so it never sees a
   refusal. An atomic counts as outstanding for as long as its tracker is busy, so a
   legal request sent right after its CompData can be refused.
-- The control unit is tested by its own bench (registers, error log, connect and
-  disconnect sequencing against a modelled pipeline and activity). Top-level tests of
-  disconnect with the SF sweep, review cases R6, R7 and S4, are still to run.
 - The I/O port's bandwidth against the 120-cycle memory is bounded by its line slots
   (8 or 4, each held about 130 cycles by a read) to about 0.05 lines per cycle in the
-  large build, well under the 0.25 lines per cycle of its data bus. It is not measured
-  at the top level yet.
+  large build (0.022 in the small build), well under the 0.25 lines per cycle of its
+  data bus.
 - Setup timing at 450 MHz fails before placement in both builds (table above): the
   ingress admission by -2,324 ps (large), the response queues it feeds, the AXI AR
   output, the memory port, the data path and the tracker re-entry by up to -793 ps.
@@ -265,7 +262,14 @@ Each line names what fails or is missing and why.
   loaded machine. Two small-build tests alone reach 86.2% of lines and 80.9% of
   branches. Three cover points (c_atomic_coarse, c_io_partial_owned,
   c_disconnect_owed) have no test that can reach them yet.
-- The gate-level check is not written yet.
+- Unconfirmed: in an uncommitted small-build experiment, a miss waiting in replay was
+  not served within 400 cycles while another agent's CleanInvalid Comp waited for an
+  RSP_OUT credit held back by that agent. It may be head-of-line blocking on one
+  agent's RSP_OUT credit or a fault of the experiment; no committed test shows it.
+- The gate-level check and `make pnr` (the layout) are not written or run yet.
+- The DMA master's random tests accept either value of a line when an agent changed
+  it after an I/O write to it was accepted, so a lost I/O write in that window is seen
+  only by the directed tests. No test checks the mapping of AxQOS to request class.
 - `.ci/run` has not been timed on an idle four-core machine. With four jobs on an 8-core
   machine that carried a load of about 20 it took 30.4 minutes: lint 95 s, elab 53 s,
   mutants 1103 s (280 s for the two baseline benches, 822 s for the 27 mutants) and test
