@@ -270,12 +270,12 @@ Each line names what fails or is missing and why.
 - The DMA master's random tests accept either value of a line when an agent changed
   it after an I/O write to it was accepted, so a lost I/O write in that window is seen
   only by the directed tests. No test checks the mapping of AxQOS to request class.
-- `.ci/run` has not been timed on an idle four-core machine. With four jobs on an 8-core
-  machine that carried a load of about 20 it took 30.4 minutes: lint 95 s, elab 53 s,
-  mutants 1103 s (280 s for the two baseline benches, 822 s for the 27 mutants) and test
-  573 s, of which the large build's bench took 534 s to compile. Most mutants recompile
-  in under a minute there, but a fault that changes constant propagation (M05, for
-  example) still recompiles most of the bench. The aim is ten minutes.
+- `.ci/run` took 21 minutes on an 8-core machine with four jobs and a light load,
+  against an aim of ten: lint 61 s, elab 41 s, mutants 811 s (363 s of it building and
+  running the baseline benches, then 40 mutants, most in the small build under
+  ccache), formal 100 s and test 262 s. The mutants' baseline builds repeat the test
+  step's builds. Coverage, which CI still has to add, would need another instrumented
+  build of every bench.
 - The protocol model is cut down to finish within five minutes. Requests on both
   lines, and three requests outstanding, did not finish in that time, so no request
   on one line meets an eviction or a request on the other and no three-party race is
