@@ -93,7 +93,8 @@ and acts on nothing else.
 
 AR valid and SNP valid reach the ports in the P4 cycle when their queues are
 empty, so an unloaded filter miss reaches AR, and a filter hit reaches snoop
-issue, 5 cycles after acceptance.
+issue, 5 cycles after acceptance. The memory port loads its AR register from the
+P3 decision for this reason, so the AR channel is driven from flops.
 
 A pass decides once and writes once. There is no SF update after snoop
 responses. Where the outcome depends on a response, P4 writes an entry that is
@@ -265,6 +266,54 @@ their write-tracking entry, which returns the memory B to the port as
 tracker itself reports the slot as done with an error. Snooped data of an I/O
 read passes from the DAT_IN stage straight to ``io_rdata``, ahead of R data for
 the port, so an I/O read never holds a data buffer.
+
+Memory port
+-----------
+
+Every AR, AW and W output is driven from a register. The AR register is loaded
+from one of the following, in priority order:
+
+#. a pending read, chosen round robin among the pending reads that wait for no
+   write;
+#. a read entering in this cycle, which is a P4 read that was not loaded at P3,
+   or else a deferred read from the hold register;
+#. the read decided at P3, which then leaves on AR in its P4 cycle.
+
+A read that cannot be loaded when it enters joins the pending set. A deferred
+read from the trackers is taken only while no P4 read enters, and it waits one
+cycle in the hold register, with its line, before it enters. The tracker AR
+arbiter and the read-after-write compare therefore never fall in one cycle, and
+a deferred read reaches AR two cycles after its handshake when AR is free.
+
+Every read is compared with the write-tracking table before it can be loaded. The
+table has two lookup ports, one for the P3 line and one for the hold register.
+The P3 result is kept for the read's P4 cycle, where only a B in that cycle can
+still change it. A read whose line has a tracked write waits for the B of the
+youngest write of that line, the line's tail entry. A write whose B is taken in
+the compare cycle is not waited for, because the AR leaves the register in the
+next cycle at the earliest.
+
+A write request is staged for one cycle before it takes a table entry, so the
+compare with the table's tail entries and the successor link both start from
+registers. The table count includes the staged write, which therefore always
+finds a free entry, and the ready toward the trackers comes from that count. The
+staged write counts as the youngest write of its line for every read compared
+while it is staged. A read and a write of one line are never presented in the
+same cycle, because only one tracker is active per line and a tracker frees in
+the cycle after its write is taken. An assertion checks this on both lookup
+ports.
+
+Forwarded data
+--------------
+
+Forwarded data from DAT_IN is staged for one cycle in the registers of the DAT_IN
+buffer stage and then takes its DAT_OUT port ahead of memory data and atomic
+CompData. The DAT_IN arbiter offers a forward only when its port keeps a credit
+whatever that port sends in the choosing cycle: two or more credits, or one
+credit with no staged forward to the port, no atomic CompData for it, and no R
+beat offered. The choice thus does not wait for the R routing. Memory read data
+still cuts through from R to the DAT_OUT register, and RREADY for an agent is low
+while that agent's port has no credit or carries a staged forward.
 
 Snoop filter storage
 --------------------

@@ -98,6 +98,12 @@ module nhn_data_path
   dato_flit_t  [NumAgents-1:0] out_flit_q;
   agent_mask_t                 out_take;
   agent_mask_t                 out_free;
+  agent_mask_t                 port_open;
+  agent_mask_t                 fwd_credit_ok;
+  logic                        atm_valid;
+  agent_t                      atm_agent;
+  dato_flit_t                  atm_flit;
+  agent_mask_t                 atm_take;
 
   // AXI R
   trk_t                        r_trk;
@@ -122,10 +128,14 @@ module nhn_data_path
   agent_t                      in_idx;
   logic                        in_valid;
   dati_flit_t                  sel;
+  agent_mask_t                 head_fwd_go;
   logic                        sel_fwd;
   logic                        sel_known;
-  logic                        sel_idle;
   logic                        fwd_fire;
+  logic                        fwd_valid_q;
+  agent_t                      fwd_agent_q;
+  txn_t                        fwd_txn_id_q;
+  cstate_e                     fwd_grant_q;
   agent_mask_t                 fwd_take;
   dato_flit_t                  fwd_flit;
 
@@ -188,16 +198,19 @@ module nhn_data_path
     end else if (r_to_io) begin
       m_axi_rready_o = !buf_to_io;
     end else begin
-      m_axi_rready_o = r_to_agent && out_has_credit[r_agent];
+      m_axi_rready_o = r_to_agent && port_open[r_agent];
     end
   end
   assign r_fire = m_axi_rvalid_i && m_axi_rready_o;
 
+  // a staged forward owns its port, then memory data, then atomic CompData
   for (genvar port = 0; port < NumAgents; port++) begin : g_r_want
     assign out_has_credit[port] = (out_credit_q[port] != '0);
+    assign fwd_take[port] = fwd_valid_q && (fwd_agent_q == agent_t'(port));
+    assign port_open[port] = out_has_credit[port] && !fwd_take[port];
     assign r_want[port] = m_axi_rvalid_i && r_to_agent && (r_agent == agent_t'(port));
-    assign r_take[port] = r_want[port] && out_has_credit[port];
-    assign out_free[port] = out_has_credit[port] && !r_want[port];
+    assign r_take[port] = r_want[port] && port_open[port];
+    assign out_free[port] = port_open[port] && !r_want[port];
   end
 
   always_comb begin
@@ -238,11 +251,26 @@ module nhn_data_path
     end
   end
 
-  // DAT_IN arbitration
+  // A forward is staged for a cycle and then takes its port ahead of R. It is chosen only if
+  // the port keeps a credit whatever the port sends in the choosing cycle, so the choice does
+  // not wait for the R routing.
+  for (genvar port = 0; port < NumAgents; port++) begin : g_fwd_credit
+    logic may_send;
+    assign may_send = fwd_take[port] || m_axi_rvalid_i ||
+        (atm_valid && (atm_agent == agent_t'(port)));
+    assign fwd_credit_ok[port] = connected_i[port] &&
+        ((out_credit_q[port] > CreditW'(1)) || (out_has_credit[port] && !may_send));
+  end
+
+  // DAT_IN arbitration; a forward to an idle tracker is taken and dropped
   for (genvar agent = 0; agent < NumAgents; agent++) begin : g_eligible
+    logic is_fwd;
+    logic trk_busy;
+    assign is_fwd = (head[agent].opcode == DATI_FWD_DATA);
+    assign trk_busy = trk_busy_i[head[agent].trk];
+    assign head_fwd_go[agent] = is_fwd && trk_busy;
     assign in_eligible[agent] = head_valid[agent] &&
-        ((head[agent].opcode != DATI_FWD_DATA) || !trk_busy_i[head[agent].trk] ||
-         out_free[head[agent].fwd_agent]);
+        (!is_fwd || !trk_busy || fwd_credit_ok[head[agent].fwd_agent]);
   end
 
   nhn_rr_arb #(
@@ -269,37 +297,45 @@ module nhn_data_path
   assign sel_fwd = in_valid && (sel.opcode == DATI_FWD_DATA);
   assign sel_known = sel.opcode inside {DATI_COPY_BACK, DATI_COPY_CANCEL, DATI_SNP_DATA,
                                         DATI_FWD_DATA, DATI_ATOMIC_DATA};
-  assign sel_idle = !trk_busy_i[sel.trk];
-  assign fwd_fire = sel_fwd && !sel_idle;
+  assign fwd_fire = ((in_gnt & head_fwd_go) != '0);
+
+  // forward stage; its trk, beats and data sit in the buffer stage registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_valid_q <= 1'b0;
+      fwd_agent_q <= '0;
+    end else begin
+      fwd_valid_q <= fwd_fire;
+      if (fwd_fire) begin
+        fwd_agent_q <= sel.fwd_agent;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fwd_fire) begin
+      fwd_txn_id_q <= sel.fwd_txn_id;
+      fwd_grant_q  <= sel.grant;
+    end
+  end
 
   always_comb begin
     fwd_flit = '0;
     fwd_flit.opcode = DATO_COMP_DATA;
-    fwd_flit.txn_id = sel.fwd_txn_id;
-    fwd_flit.trk = sel.trk;
-    fwd_flit.grant = sel.grant;
+    fwd_flit.txn_id = fwd_txn_id_q;
+    fwd_flit.trk = buf_trk_q;
+    fwd_flit.grant = fwd_grant_q;
     fwd_flit.err = 1'b0;
-    fwd_flit.beat = sel.beat;
-    fwd_flit.last = sel.last;
-    fwd_flit.data = sel.data;
+    fwd_flit.beat = buf_beat_q;
+    fwd_flit.last = buf_last_q;
+    fwd_flit.data = buf_data_q;
   end
 
-  for (genvar port = 0; port < NumAgents; port++) begin : g_fwd_take
-    assign fwd_take[port] = fwd_fire && (sel.fwd_agent == agent_t'(port));
-  end
-
-  // atomic CompData, after memory and forwarded data
-  logic        atm_valid;
-  agent_t      atm_agent;
-  dato_flit_t  atm_flit;
-  agent_mask_t atm_take;
-
+  // atomic CompData, after forwarded and memory data
   for (genvar port = 0; port < NumAgents; port++) begin : g_atm_take
-    assign atm_take[port] = atm_valid && (atm_agent == agent_t'(port)) && out_free[port] &&
-        !fwd_take[port];
+    assign atm_take[port] = atm_valid && (atm_agent == agent_t'(port)) && out_free[port];
   end
 
-  // DAT_OUT ports: memory data first
   assign out_take = r_take | fwd_take | atm_take;
 
   for (genvar port = 0; port < NumAgents; port++) begin : g_dat_out

@@ -8,7 +8,10 @@ module nhn_mem_port
     input  logic                         rst_ni,
     // tracker lines, for read addresses
     input  line_t      [NumTrackers-1:0] trk_line_i,
-    // reads: P4 first, then deferred ones
+    // reads: the P3 decision, P4, then deferred ones
+    input  logic                         p3_ar_valid_i,
+    input  trk_t                         p3_ar_trk_i,
+    input  line_t                        p3_ar_line_i,
     input  logic                         p4_ar_valid_i,
     input  trk_t                         p4_ar_trk_i,
     input  logic                         trk_ar_valid_i,
@@ -87,10 +90,29 @@ module nhn_mem_port
   io_wdone_t                           b_wdone;
 
   // read side
+  logic                                p3_hit;
+  wt_t                                 p3_entry;
+  logic                                p3_take;
+  logic                                p4_expect_q;
+  trk_t                                p4_trk_q;
+  logic                                p4_taken_q;
+  logic                                p4_hit_q;
+  wt_t                                 p4_entry_q;
+  line_t                               p4_line_q;
+  logic                                p4_enter;
+  logic                                p4_wait;
+  logic                                hold_load;
+  logic                                hold_valid_q;
+  trk_t                                hold_trk_q;
+  line_t                               hold_line_q;
+  logic                                hold_hit;
+  wt_t                                 hold_entry;
   logic                                ins_valid;
   trk_t                                ins_trk;
+  line_t                               ins_line;
   logic                                ins_wait;
   wt_t                                 ins_entry;
+  logic                                ins_ready;
   logic                                bypass;
   trk_mask_t                           pending_q;
   trk_mask_t                           pending_d;
@@ -102,11 +124,11 @@ module nhn_mem_port
   trk_t                                arb_idx;
   logic                                arb_valid;
   logic                                from_arb;
-  logic                                hold_valid_q;
-  trk_t                                hold_trk_q;
-  trk_t                                ar_trk;
+  logic                                ar_load;
+  logic                                ar_valid_q;
+  trk_t                                ar_trk_q;
+  line_t                               ar_line_q;
   logic                                free_valid;
-  logic                                ins_freeing;
   wt_t                                 free_entry;
 
   // write side
@@ -134,21 +156,41 @@ module nhn_mem_port
   logic                                release_q;
   dbuf_t                               release_idx_q;
 
-  // read entry: P4 first, a deferred read only when P4 is idle
-  assign trk_ar_ready_o = !p4_ar_valid_i;
-  assign ins_valid = p4_ar_valid_i || trk_ar_valid_i;
-  assign ins_trk = p4_ar_valid_i ? p4_ar_trk_i : trk_ar_trk_i;
+  // P4 reads not sent from P3 go first, and a deferred read waits in the hold register
+  assign p4_enter = p4_ar_valid_i && !p4_taken_q;
+  assign trk_ar_ready_o = !p4_enter;
+  assign hold_load = trk_ar_valid_i && trk_ar_ready_o;
 
-  nhn_write_track u_write_track (
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      hold_trk_q   <= '0;
+    end else begin
+      hold_valid_q <= hold_load || (hold_valid_q && p4_enter);
+      if (hold_load) begin
+        hold_trk_q <= trk_ar_trk_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hold_load) begin
+      hold_line_q <= trk_line_i[trk_ar_trk_i];
+    end
+  end
+
+  nhn_write_track #(
+      .LookupPorts(2)
+  ) u_write_track (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .wr_valid_i      (wr_valid_i),
       .wr_i            (wr_i),
       .wr_ready_o      (wr_ready_o),
-      .lookup_line_i   (trk_line_i[ins_trk]),
-      .lookup_hit_o    (ins_wait),
-      .lookup_entry_o  (ins_entry),
-      .lookup_freeing_o(ins_freeing),
+      .lookup_valid_i  ({hold_valid_q, p3_ar_valid_i}),
+      .lookup_line_i   ({hold_line_q, p3_ar_line_i}),
+      .lookup_hit_o    ({hold_hit, p3_hit}),
+      .lookup_entry_o  ({hold_entry, p3_entry}),
       .m_axi_awvalid_o (m_axi_awvalid_o),
       .m_axi_awready_i (m_axi_awready_i),
       .m_axi_awid_o    (m_axi_awid_o),
@@ -175,7 +217,39 @@ module nhn_mem_port
   // one B per cycle, so at most one error
   assign err_num_o = err_num_t'(err_valid_o);
 
-  // AR selection: a held request, then pending reads, then the entering read
+  // The P3 lookup result is kept for the read's P4 cycle, where only an entry freed by a B
+  // in that cycle can still change it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p4_expect_q <= 1'b0;
+      p4_trk_q    <= '0;
+      p4_taken_q  <= 1'b0;
+      p4_hit_q    <= 1'b0;
+      p4_entry_q  <= '0;
+    end else begin
+      p4_expect_q <= p3_ar_valid_i;
+      p4_trk_q    <= p3_ar_trk_i;
+      p4_taken_q  <= p3_take;
+      p4_hit_q    <= p3_hit;
+      p4_entry_q  <= p3_entry;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p4_line_q <= p3_ar_line_i;
+  end
+
+  assign p4_wait   = p4_hit_q && !(free_valid && (free_entry == p4_entry_q));
+
+  // read entering the pending set: P4 first, then the hold register
+  assign ins_valid = p4_enter || hold_valid_q;
+  assign ins_trk   = p4_enter ? p4_ar_trk_i : hold_trk_q;
+  assign ins_line  = p4_enter ? p4_line_q : hold_line_q;
+  assign ins_wait  = p4_enter ? p4_wait : hold_hit;
+  assign ins_entry = p4_enter ? p4_entry_q : hold_entry;
+  assign ins_ready = ins_valid && !ins_wait;
+
+  // AR register: pending reads, then the entering read, then the read decided at P3
   assign eligible  = pending_q & ~waiting_q;
 
   nhn_rr_arb #(
@@ -190,21 +264,44 @@ module nhn_mem_port
       .valid_o  (arb_valid)
   );
 
-  assign from_arb = !hold_valid_q && arb_valid;
-  assign bypass   = !hold_valid_q && !arb_valid && ins_valid && !ins_wait && !ins_freeing;
+  assign ar_load  = !ar_valid_q || m_axi_arready_i;
+  assign from_arb = ar_load && arb_valid;
+  assign bypass   = ar_load && !arb_valid && ins_ready;
+  assign p3_take  = ar_load && !arb_valid && !ins_ready && p3_ar_valid_i && !p3_hit;
 
-  always_comb begin
-    ar_trk = ins_trk;
-    if (hold_valid_q) begin
-      ar_trk = hold_trk_q;
-    end else if (arb_valid) begin
-      ar_trk = arb_idx;
+  // only the valid bit waits for the P3 decision, because the line and ID take the P3 read
+  // whenever nothing older is ready
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_trk_q   <= '0;
+    end else if (ar_load) begin
+      ar_valid_q <= arb_valid || ins_ready || (p3_ar_valid_i && !p3_hit);
+      if (arb_valid) begin
+        ar_trk_q <= arb_idx;
+      end else if (ins_ready) begin
+        ar_trk_q <= ins_trk;
+      end else begin
+        ar_trk_q <= p3_ar_trk_i;
+      end
     end
   end
 
-  assign m_axi_arvalid_o = hold_valid_q || arb_valid || bypass;
-  assign m_axi_arid_o = AxiIdW'(ar_trk);
-  assign m_axi_araddr_o = {trk_line_i[ar_trk], LineOffW'(0)};
+  always_ff @(posedge clk_i) begin
+    if (ar_load) begin
+      if (arb_valid) begin
+        ar_line_q <= trk_line_i[arb_idx];
+      end else if (ins_ready) begin
+        ar_line_q <= ins_line;
+      end else begin
+        ar_line_q <= p3_ar_line_i;
+      end
+    end
+  end
+
+  assign m_axi_arvalid_o = ar_valid_q;
+  assign m_axi_arid_o = AxiIdW'(ar_trk_q);
+  assign m_axi_araddr_o = {ar_line_q, LineOffW'(0)};
   assign m_axi_arlen_o = 8'(BeatsPerLine - 1);
   assign m_axi_arsize_o = 3'($clog2(AxiStrbW));
   assign m_axi_arburst_o = 2'b01;
@@ -228,20 +325,17 @@ module nhn_mem_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q    <= '0;
-      waiting_q    <= '0;
-      hold_valid_q <= 1'b0;
-      hold_trk_q   <= '0;
+      pending_q <= '0;
+      waiting_q <= '0;
     end else begin
-      pending_q    <= pending_d;
-      waiting_q    <= waiting_d;
-      hold_valid_q <= m_axi_arvalid_o && !m_axi_arready_i;
-      hold_trk_q   <= ar_trk;
+      pending_q <= pending_d;
+      waiting_q <= waiting_d;
     end
   end
 
+  // written for every entering read, since only a waiting read looks at its entry
   always_ff @(posedge clk_i) begin
-    if (ins_valid && ins_wait) begin
+    if (ins_valid) begin
       wait_entry_q[ins_trk] <= ins_entry;
     end
   end
@@ -355,8 +449,11 @@ module nhn_mem_port
   assign io_wdone_o = b_wdone_valid ? b_wdone : trk_wdone_i;
 
   `NHN_ASSERT_NEVER(a_ar_already_pending,
-                    ins_valid && (pending_q[ins_trk] || (hold_valid_q && (hold_trk_q == ins_trk))))
-  `NHN_ASSERT_NEVER(a_ar_both_sources, p4_ar_valid_i && trk_ar_valid_i && trk_ar_ready_o)
+                    ins_valid && (pending_q[ins_trk] || (ar_valid_q && (ar_trk_q == ins_trk))))
+  `NHN_ASSERT_NEVER(a_ar_hold_is_p4, p4_enter && hold_valid_q && (hold_trk_q == p4_ar_trk_i))
+  `NHN_ASSERT(a_ar_p4_as_p3, p4_ar_valid_i == p4_expect_q)
+  `NHN_ASSERT_NEVER(a_ar_p4_trk, p4_ar_valid_i && (p4_ar_trk_i != p4_trk_q))
+  `NHN_ASSERT_NEVER(a_ar_p4_line, p4_enter && (trk_line_i[p4_ar_trk_i] != p4_line_q))
   `NHN_ASSERT(a_ar_stable, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
                            ({m_axi_arid_o, m_axi_araddr_o}))
   `NHN_ASSERT(a_w_stable, m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable

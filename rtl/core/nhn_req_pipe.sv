@@ -51,9 +51,12 @@ module nhn_req_pipe
     // decision at P4
     output logic                          act_valid_o,
     output pipe_act_t                     act_o,
-    // memory read issued at P4
+    // memory read issued at P4, and the same read as decided at P3
     output logic                          ar_valid_o,
     output trk_t                          ar_trk_o,
+    output logic                          p3_ar_valid_o,
+    output trk_t                          p3_ar_trk_o,
+    output line_t                         p3_ar_line_o,
     // snoop issued at P4
     output logic                          snp_valid_o,
     output snp_req_t                      snp_o,
@@ -530,6 +533,12 @@ module nhn_req_pipe
   // P4 memory read
   assign ar_valid_o = p4_execute && p4_act_q.has_trk && p4_act_q.mem_read;
   assign ar_trk_o = p4_act_q.trk;
+
+  // the memory port loads its AR register from P3, so AR leaves in the P4 cycle
+  assign p3_ar_valid_o = stage_valid_q[3] && (p3_act == ACT_EXECUTE) && stage_has_trk_q[3] &&
+      !p3_quiet && decide_mem_read;
+  assign p3_ar_trk_o = stage_trk_q[3];
+  assign p3_ar_line_o = addr_line(stage_req_q[3].addr);
 
   // P4 snoop: the pass's own, else the victim's once it needs no buffer
   assign op_snp_issue = p4_execute && p4_act_q.snp_valid && (!p4_act_q.need_dbuf || op_dbuf_take);

@@ -3,44 +3,46 @@
 module nhn_write_track
   import nhn_cfg_pkg::*;
   import nhn_pkg::*;
-(
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+#(
+    parameter int unsigned LookupPorts = 2
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
     // write requests
-    input  logic                   wr_valid_i,
-    input  wr_req_t                wr_i,
-    output logic                   wr_ready_o,
-    // read-after-write lookup for a read entering the memory port
-    input  line_t                  lookup_line_i,
-    output logic                   lookup_hit_o,
-    output wt_t                    lookup_entry_o,
-    output logic                   lookup_freeing_o,
+    input  logic                        wr_valid_i,
+    input  wr_req_t                     wr_i,
+    output logic                        wr_ready_o,
+    // read-after-write lookups for reads entering the memory port
+    input  logic      [LookupPorts-1:0] lookup_valid_i,
+    input  line_t     [LookupPorts-1:0] lookup_line_i,
+    output logic      [LookupPorts-1:0] lookup_hit_o,
+    output wt_t       [LookupPorts-1:0] lookup_entry_o,
     // AXI4 manager AW
-    output logic                   m_axi_awvalid_o,
-    input  logic                   m_axi_awready_i,
-    output logic      [AxiIdW-1:0] m_axi_awid_o,
-    output addr_t                  m_axi_awaddr_o,
-    output logic      [       7:0] m_axi_awlen_o,
-    output logic      [       2:0] m_axi_awsize_o,
-    output logic      [       1:0] m_axi_awburst_o,
+    output logic                        m_axi_awvalid_o,
+    input  logic                        m_axi_awready_i,
+    output logic      [     AxiIdW-1:0] m_axi_awid_o,
+    output addr_t                       m_axi_awaddr_o,
+    output logic      [            7:0] m_axi_awlen_o,
+    output logic      [            2:0] m_axi_awsize_o,
+    output logic      [            1:0] m_axi_awburst_o,
     // W sequencing, in AW order
-    input  logic                   wq_ready_i,
-    output logic                   wq_push_o,
-    output wr_src_t                wq_src_o,
+    input  logic                        wq_ready_i,
+    output logic                        wq_push_o,
+    output wr_src_t                     wq_src_o,
     // AXI4 manager B
-    input  logic                   m_axi_bvalid_i,
-    output logic                   m_axi_bready_o,
-    input  logic      [AxiIdW-1:0] m_axi_bid_i,
-    input  logic      [       1:0] m_axi_bresp_i,
+    input  logic                        m_axi_bvalid_i,
+    output logic                        m_axi_bready_o,
+    input  logic      [     AxiIdW-1:0] m_axi_bid_i,
+    input  logic      [            1:0] m_axi_bresp_i,
     // entry freed by B
-    output logic                   free_valid_o,
-    output wt_t                    free_entry_o,
-    output logic      [     WtW:0] count_o,
+    output logic                        free_valid_o,
+    output wt_t                         free_entry_o,
+    output logic      [          WtW:0] count_o,
     // B of an I/O write, returned with its slot
-    output logic                   io_wdone_valid_o,
-    output io_wdone_t              io_wdone_o,
-    output logic                   err_valid_o,
-    output err_t                   err_o
+    output logic                        io_wdone_valid_o,
+    output io_wdone_t                   io_wdone_o,
+    output logic                        err_valid_o,
+    output err_t                        err_o
 );
 
   typedef logic [NumWriteTrack-1:0] wt_mask_t;
@@ -51,14 +53,17 @@ module nhn_write_track
   wt_mask_t         blocked_q;
   wt_mask_t         tail_q;
   wt_mask_t         succ_valid_q;
-  wt_t              succ_q          [NumWriteTrack];
-  line_t            line_q          [NumWriteTrack];
-  wr_src_t          src_q           [NumWriteTrack];
+  wt_t              succ_q       [NumWriteTrack];
+  line_t            line_q       [NumWriteTrack];
+  wr_src_t          src_q        [NumWriteTrack];
   logic     [WtW:0] count_q;
 
-  // allocation
-  wt_t              alloc_idx;
+  // input stage and allocation
   logic             accept;
+  logic             in_valid_q;
+  line_t            in_line_q;
+  wr_src_t          in_src_q;
+  wt_t              alloc_idx;
 
   // B
   wt_t              b_entry;
@@ -70,9 +75,6 @@ module nhn_write_track
   wt_mask_t         wr_match;
   wt_t              wr_pred;
   logic             wr_after;
-  wt_mask_t         lookup_line_hit;
-  wt_mask_t         lookup_match;
-  wt_t              lookup_tail;
 
   // AW
   wt_mask_t         aw_ready;
@@ -98,8 +100,24 @@ module nhn_write_track
     end
   end
 
+  // the count includes the staged write, so a staged write always finds a free entry
   assign wr_ready_o = (count_q != (WtW + 1)'(NumWriteTrack));
   assign accept = wr_valid_i && wr_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      in_line_q <= wr_i.line;
+      in_src_q  <= wr_i.src;
+    end
+  end
 
   // B frees its entry
   assign b_entry = wt_t'(m_axi_bid_i);
@@ -112,36 +130,49 @@ module nhn_write_track
   // each line has one tail entry, the youngest write still tracked
   for (genvar entry = 0; entry < NumWriteTrack; entry++) begin : g_match
     assign wr_match[entry] = valid_q[entry] && tail_q[entry] && !free_mask[entry] &&
-        (line_q[entry] == wr_i.line);
-    assign lookup_line_hit[entry] = valid_q[entry] && tail_q[entry] &&
-        (line_q[entry] == lookup_line_i);
+        (line_q[entry] == in_line_q);
   end
-
-  assign lookup_match = lookup_line_hit & ~free_mask;
 
   always_comb begin
     wr_pred = '0;
-    lookup_tail = '0;
     for (int entry = 0; entry < NumWriteTrack; entry++) begin
       wr_pred = wr_pred | (wt_t'(entry) & {WtW{wr_match[entry]}});
-      lookup_tail = lookup_tail | (wt_t'(entry) & {WtW{lookup_match[entry]}});
     end
   end
 
   assign wr_after = (wr_match != '0);
 
-  // A read must not issue in the cycle its line's write takes B, because the memory may
-  // still order the read first. The entry is gone next cycle, so the read waits one cycle.
-  assign lookup_freeing_o = ((lookup_line_hit & free_mask) != '0);
+  // The staged write is younger than every tracked one. A write whose B arrives now is not
+  // waited for, because the AR leaves from a register at the earliest in the next cycle.
+  for (genvar port = 0; port < LookupPorts; port++) begin : g_lookup
+    wt_mask_t match;
+    wt_t      tail;
 
-  // a write taken in this cycle is younger than every tracked one
-  always_comb begin
-    lookup_hit_o   = (lookup_match != '0);
-    lookup_entry_o = lookup_tail;
-    if (accept && (wr_i.line == lookup_line_i)) begin
-      lookup_hit_o   = 1'b1;
-      lookup_entry_o = alloc_idx;
+    for (genvar entry = 0; entry < NumWriteTrack; entry++) begin : g_entry
+      assign match[entry] = valid_q[entry] && tail_q[entry] && !free_mask[entry] &&
+          (line_q[entry] == lookup_line_i[port]);
     end
+
+    always_comb begin
+      tail = '0;
+      for (int entry = 0; entry < NumWriteTrack; entry++) begin
+        tail = tail | (wt_t'(entry) & {WtW{match[entry]}});
+      end
+    end
+
+    always_comb begin
+      lookup_hit_o[port]   = (match != '0);
+      lookup_entry_o[port] = tail;
+      if (in_valid_q && (in_line_q == lookup_line_i[port])) begin
+        lookup_hit_o[port]   = 1'b1;
+        lookup_entry_o[port] = alloc_idx;
+      end
+    end
+
+    `NHN_ASSERT_ONEHOT0(a_wt_one_tail_lookup, match)
+    // one active tracker per line keeps a read and a write of one line out of the same cycle
+    `NHN_ASSERT_NEVER(a_wt_lookup_same_cycle,
+                      lookup_valid_i[port] && accept && (wr_i.line == lookup_line_i[port]))
   end
 
   // B is never accepted while in reset
@@ -213,7 +244,7 @@ module nhn_write_track
           blocked_q[succ_q[b_entry]] <= 1'b0;
         end
       end
-      if (accept) begin
+      if (in_valid_q) begin
         valid_q[alloc_idx]      <= 1'b1;
         issued_q[alloc_idx]     <= 1'b0;
         blocked_q[alloc_idx]    <= wr_after;
@@ -228,9 +259,9 @@ module nhn_write_track
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      line_q[alloc_idx] <= wr_i.line;
-      src_q[alloc_idx]  <= wr_i.src;
+    if (in_valid_q) begin
+      line_q[alloc_idx] <= in_line_q;
+      src_q[alloc_idx]  <= in_src_q;
       if (wr_after) begin
         succ_q[wr_pred] <= alloc_idx;
       end
@@ -280,10 +311,10 @@ module nhn_write_track
 
   `NHN_ASSERT_NEVER(a_wt_overflow,
                     wr_valid_i && wr_ready_o && (count_q == (WtW + 1)'(NumWriteTrack)))
-  `NHN_ASSERT(a_wt_count, int'(count_q) == $countones(valid_q))
+  `NHN_ASSERT(a_wt_count, int'(count_q) == $countones(valid_q) + int'(in_valid_q))
+  `NHN_ASSERT_NEVER(a_wt_alloc_full, in_valid_q && (valid_q == '1))
   `NHN_ASSERT_NEVER(a_wt_b_unused, m_axi_bvalid_i && b_ready_q && !b_ok)
   `NHN_ASSERT_ONEHOT0(a_wt_one_tail_wr, wr_match)
-  `NHN_ASSERT_ONEHOT0(a_wt_one_tail_lookup, lookup_match)
   `NHN_ASSERT_NEVER(a_wt_issue_blocked, aw_load && (blocked_q[aw_idx] || issued_q[aw_idx]))
   `NHN_ASSERT(a_aw_stable, m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable
                            ({m_axi_awid_o, m_axi_awaddr_o}))

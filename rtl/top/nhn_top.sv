@@ -187,6 +187,9 @@ module nhn_top
   logic                                  pipe_pass;
 
   // memory reads and writes
+  logic                                  p3_ar_valid;
+  trk_t                                  p3_ar_trk;
+  line_t                                 p3_ar_line;
   logic                                  p4_ar_valid;
   trk_t                                  p4_ar_trk;
   logic                                  trk_ar_valid;
@@ -378,6 +381,9 @@ module nhn_top
       .act_o             (act),
       .ar_valid_o        (p4_ar_valid),
       .ar_trk_o          (p4_ar_trk),
+      .p3_ar_valid_o     (p3_ar_valid),
+      .p3_ar_trk_o       (p3_ar_trk),
+      .p3_ar_line_o      (p3_ar_line),
       .snp_valid_o       (p4_snp_valid),
       .snp_o             (p4_snp),
       .evict_comp_valid_o(evict_comp_valid),
@@ -580,6 +586,9 @@ module nhn_top
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .trk_line_i        (trk_line),
+      .p3_ar_valid_i     (p3_ar_valid),
+      .p3_ar_trk_i       (p3_ar_trk),
+      .p3_ar_line_i      (p3_ar_line),
       .p4_ar_valid_i     (p4_ar_valid),
       .p4_ar_trk_i       (p4_ar_trk),
       .trk_ar_valid_i    (trk_ar_valid),
