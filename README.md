@@ -212,6 +212,15 @@ timing in both builds. The SNP output path has since been cut: a deferred snoop 
 the trackers is stored and issued from the snoop unit's own state a cycle later, and
 only the P4 snoop goes straight to the port. This was not yet re-timed.
 
+The AR output, the memory port wait entries, the write tracking successor links and
+the DAT_OUT flit registers have since been restructured. The AR channel is driven
+from a register that is loaded from the P3 decision, so the miss latency is
+unchanged. Deferred reads and write requests are registered before the
+read-after-write compare, and forwarded data is registered before DAT_OUT. With
+these changes `make synth` of the small build lists no failing endpoint in the AR
+output, the memory port, write tracking or the data path. The large build was not
+synthesized again, so its figures above are those of the earlier design.
+
 Both builds are far past 40,000 cells, and single units of the large build are too
 (the snoop unit with its ports, the trackers), so `make pnr` will run at reduced sizes:
 the top level with a reduced configuration package, from the same syn/config.mk and
@@ -239,11 +248,11 @@ Each line names what fails or is missing and why.
   large build (0.022 in the small build), well under the 0.25 lines per cycle of its
   data bus.
 - Setup timing at 450 MHz fails before placement in both builds (table above): the
-  ingress admission by -2,324 ps (large), the response queues it feeds, the AXI AR
-  output, the memory port, the data path and the tracker re-entry by up to -793 ps.
-  A fix is proposed for each path and none is made yet. The SNP output fix is not
-  re-timed, and the large build was not synthesized after the I/O port, atomic and
-  control units were added.
+  ingress admission by -2,324 ps (large), the response queues it feeds and the
+  tracker re-entry by -296 ps. The AR output, memory port, write tracking and data
+  path paths were restructured and meet timing in the small build, and the large
+  build was not synthesized again. The SNP output fix is not re-timed, and the large
+  build was not synthesized after the I/O port, atomic and control units were added.
 - The ingress admission cone misses 450 MHz in synthesis before placement (worst
   slack about -2.3 ns in the large build): the tracker counts feed the per-class
   admission compares, the class choice, the round robin and the offer register in one
