@@ -354,9 +354,11 @@ module nhn_data_path
       end
     end
 
+    // The flit is loaded whenever the port holds a credit, because valid marks it. This keeps
+    // the R routing off the enable of the wide register.
     always_ff @(posedge clk_i) begin
-      if (out_take[port]) begin
-        if (r_take[port]) begin
+      if (out_has_credit[port]) begin
+        if (r_want[port] && !fwd_take[port]) begin
           out_flit_q[port] <= r_flit;
         end else if (fwd_take[port]) begin
           out_flit_q[port] <= fwd_flit;
