@@ -124,7 +124,7 @@ miss back-invalidates and every fill sends an Evict.
 | streaming ReadShared, SF full, seq c4 | 0.456 | 0.115 | 0.45 / 0.11 |
 | streaming ReadShared, SF full, rand c1 | 0.457 | 0.115 | 0.45 / 0.11 |
 | streaming ReadShared, SF full, rand c4 | 0.457 | 0.114 | 0.45 / 0.11 |
-| write-back streaming (no requirement) | 0.388, 64 writes in flight | 0.120, 16 in flight | |
+| write-back streaming (no requirement) | 0.387, 63 writes in flight | 0.119, 16 in flight | |
 
 The I/O port is measured in its unit testbench against a home model, as line
 operations sent per cycle (`RESULT` lines of the `io_port/rate_*` and `io_port/bw_*`
