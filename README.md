@@ -251,7 +251,11 @@ Each line names what fails or is missing and why.
   ingress admission by -2,324 ps (large), the response queues it feeds and the
   tracker re-entry by -296 ps. The AR output, memory port, write tracking and data
   path paths were restructured and meet timing in the small build, and the large
-  build was not synthesized again. The SNP output fix is not re-timed, and the large
+  build was not synthesized again. In the large build the R ID still selects its
+  tracker's route in the cycle the beat arrives, which fails from `m_axi_rid_i` to
+  the DAT_OUT flit registers by -477 ps and to the atomic CompData engine by -498 ps.
+  Registering the R beat before the route lookup would cut it at one cycle of read
+  latency. The SNP output fix is not re-timed, and the large
   build was not synthesized after the I/O port, atomic and control units were added.
 - The ingress admission cone misses 450 MHz in synthesis before placement (worst
   slack about -2.3 ns in the large build): the tracker counts feed the per-class
