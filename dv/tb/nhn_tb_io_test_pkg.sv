@@ -18,6 +18,7 @@ package nhn_tb_io_test_pkg;
     virtual function int unsigned test_cycle_limit(string name);
       if (name.len() >= 9 && name.substr(0, 8) == "random_io") return 250000;
       if (name == "io_bandwidth" || name == "io_bursts") return 120000;
+      if (is_top_test(name)) return top_cycle_limit(name);
       return super.test_cycle_limit(name);
     endfunction
 
@@ -881,7 +882,12 @@ package nhn_tb_io_test_pkg;
       foreach (err_log[k]) if (err_log[k].kind inside {ERR_MEM_WRITE, ERR_MEM_READ}) err_claimed++;
     endtask
 
+    `include "nhn_tb_top_tests.svh"
+
     virtual task run_test(string name);
+      bit found;
+      run_top_test(name, found);
+      if (found) return;
       case (name)
         "io_bursts": test_io_bursts();
         "io_mission": test_io_mission();

@@ -330,6 +330,8 @@ package nhn_tb_pkg;
     bit got_data;
     bit err;
     bit bad;
+    // a bad request the home may also execute, because the specification lets its check miss
+    bit may_pass;
     bit data_dirty;
     cstate_e grant;
     cstate_e state_before;
@@ -905,7 +907,7 @@ package nhn_tb_pkg;
       end
       txn = by_id[flit.txn_id];
       if (txn.bad) begin
-        if (flit.opcode != RSPO_COMP || !flit.err) begin
+        if (flit.opcode != RSPO_COMP || !(flit.err || txn.may_pass)) begin
           fail($sformatf("%s: bad request txn %0d answered with opcode %0d err %0d", name(),
                          flit.txn_id, flit.opcode, flit.err));
         end
