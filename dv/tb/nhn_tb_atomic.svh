@@ -71,22 +71,50 @@ class nhn_tb_atomic_ref;
     return with_word(prior, txn.offset, atomic_result(txn.op, old, txn.operand, txn.compare));
   endfunction
 
+  // The line before an atomic, with none or the oldest few of the I/O writes that the port has
+  // taken but the model has not yet placed. An I/O write can be done at the home, and seen by
+  // the atomic, long before its burst's B.
+  function void priors(line_t line, output line_data_t values[$], output int unsigned tags[$]);
+    line_data_t value = model.value(line);
+    values.delete();
+    tags.delete();
+    values.push_back(value);
+    tags.push_back(0);
+    if (!model.io_pending.exists(line)) return;
+    foreach (model.io_pending[line][k]) begin
+      value = model.merge(value, model.io_pending[line][k].data, model.io_pending[line][k].strobe);
+      values.push_back(value);
+      tags.push_back(model.io_pending[line][k].tag);
+    end
+  endfunction
+
+  // place the I/O writes the atomic saw, then the atomic's line as an agent change, so that an
+  // I/O write placed later at its B keeps the value without it possible
+  function void apply(line_t line, int index, int unsigned tag, line_data_t after);
+    if (index > 0) model.io_commit(line, tag, 0, 1);
+    note(line);
+    model.latest[line] = after;
+    model.alternatives.delete(line);
+    model.agent_change[line] = now;
+  endfunction
+
   // a full-line memory write seen at the AXI port
   function void observe_write(line_t line, line_data_t data);
+    line_data_t values[$];
+    int unsigned tags[$];
+    priors(line, values, tags);
     foreach (pending[k]) begin
       nhn_tb_atomic_rec rec = pending[k];
-      line_data_t prior;
-      line_data_t after;
       if (rec.applied || rec.txn.line != line) continue;
-      prior = model.value(line);
-      after = expected_line(rec.txn, prior);
-      if (after == prior || data != after) continue;
-      note(line);
-      rec.applied = 1;
-      rec.expect_old = line_word(prior, rec.txn.offset);
-      model.latest[line] = after;
-      applied_at_write++;
-      return;
+      foreach (values[n]) begin
+        line_data_t after = expected_line(rec.txn, values[n]);
+        if (after == values[n] || data != after) continue;
+        rec.applied = 1;
+        rec.expect_old = line_word(values[n], rec.txn.offset);
+        apply(line, n, tags[n], after);
+        applied_at_write++;
+        return;
+      end
     end
   endfunction
 
@@ -137,12 +165,15 @@ class nhn_tb_atomic_ref;
     // not seen at the memory port yet, or a result equal to the old word
     begin
       line_data_t now_value = model.value(txn.line);
-      if (line_word(now_value, txn.offset) == old) begin
-        line_data_t after = expected_line(txn, now_value);
-        note(txn.line);
-        model.latest[txn.line] = after;
-        applied_at_data++;
-        return;
+      line_data_t values[$];
+      int unsigned tags[$];
+      priors(txn.line, values, tags);
+      foreach (values[n]) begin
+        if (line_word(values[n], txn.offset) == old) begin
+          apply(txn.line, n, tags[n], expected_line(txn, values[n]));
+          applied_at_data++;
+          return;
+        end
       end
       foreach (rec.seen[k]) begin
         if (line_word(

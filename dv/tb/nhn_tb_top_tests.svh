@@ -22,7 +22,7 @@
 
     nhn_tb_txn pinned[$];
 
-    // trackers held by ReadShared misses whose CompAck stays back, until eviction reserve is left
+    // held CompAcks pin every tracker outside the eviction reserve
     task pin_trackers(class_t qos, int unsigned tag);
       pinned.delete();
       for (int k = 0; k < NumTrackers - EvictReserve; k++) begin
@@ -44,11 +44,9 @@
       foreach (env.agents[a]) env.agents[a].ack_release.delete();
     endtask
 
-    // One I/O line operation of each class waits while only the eviction reserve is free. One
-    // tracker is reserved for a class chosen per round, so the first tracker freed may go only
-    // to that class and the next ones go highest class first. Each operation's line is held by
-    // one agent whose snoop responses are held back, so its snoop shows when the operation was
-    // admitted and it keeps its tracker. Over the four rounds every AxQOS value is used once.
+    // One I/O operation per class waits with only the eviction reserve free. The first freed
+    // tracker may go only to the class holding the reservation, the rest highest class first.
+    // The holder's snoop marks each admission, and its held response keeps the tracker busy.
     task test_io_qos_class();
       int holder = NumAgents - 1;
       wait_init();
@@ -154,13 +152,10 @@
       release_all_acks();
     endtask
 
-    // Agent 0 stops taking RSP_OUT flits once its slots are full and one more CleanInvalid Comp
-    // waits at the home for its credit. The other agents stream ReadShared misses in all classes
-    // into four SF sets, so that every miss back-invalidates and passes replay, and each must
-    // complete within the grant bound of the specification. The held agent's own transactions
-    // are left out of H, because its hold is unbounded while it keeps its credit.
+    // agent 0 withholds its RSP_OUT credit while the others stream misses into four SF sets
     task test_rspo_held_credit();
       bit every[NumClasses] = '{1, 1, 1, 1};
+      nhn_tb_txn held_txns[$];
       nhn_tb_agent stalled = env.agents[0];
       nhn_tb_txn blocked[$];
       nhn_tb_txn waiting;
@@ -226,7 +221,11 @@
       $display("RESULT rspo_held_credit %0d requests, longest %0d cycles from commit to data, %0d of agent 0 open",
                flood_txns.size(), longest, open);
       if (open == 0) fail("case not reached: agent 0 had no request waiting behind its RSP_OUT");
+      // agent 0's own requests are kept out of H and the bound
+      held_txns = flood_txns;
+      flood_txns = held_txns.find(txn) with (txn.agent != 0);
       expect_bound("agent 0 holding its RSP_OUT credit", every);
+      flood_txns = held_txns;
 
       stalled.rspo_busy_pct = 0;
       foreach (flood_txns[k]) wait_done(flood_txns[k], 20000);
@@ -240,10 +239,9 @@
       expect_no_report("agent 0 holding its RSP_OUT credit");
     endtask
 
-    // The first request waits for its CompAck while a CompAck of another line is sent at an
-    // offset from the second request. The specification lets the check miss only while that
-    // CompAck can be in the RSP_IN buffer. Sent 8 or more cycles after the request, which then
-    // has left the pipeline, or with every RSP_IN credit back before the request, it must not.
+    // The check may miss only while another CompAck of the agent can be in the RSP_IN buffer.
+    // A CompAck sent 8 cycles after the request, once it has left the pipeline, or one whose
+    // credit is back before the request, leaves no such window.
     task test_second_req_ack_buffered();
       int a = NumAgents - 1;
       nhn_tb_agent agent = env.agents[a];
@@ -317,10 +315,8 @@
       end
     endtask
 
-    // A request sent right after an atomic's CompData is legal, because the atomic is no longer
-    // outstanding for its agent, so it must not be refused. The atomic runs on an uncached line
-    // or a line held dirty elsewhere, with the memory AW free, held, or held with every
-    // write-tracking entry taken, so that its own write waits for an entry.
+    // a legal request one cycle after an atomic's CompData, with AW free, held, or held with
+    // every write-tracking entry taken
     task test_second_req_after_atomic();
       req_op_e follow[4] = '{REQ_READ_SHARED, REQ_ATOMIC_ADD, REQ_CLEAN_INVALID, REQ_READ_UNIQUE};
       string hold_text[3] = '{"free", "held", "held with write tracking full"};
@@ -415,9 +411,8 @@
       expect_line(read_line(read, line), expected, what);
     endtask
 
-    // An I/O write whose B has been received is ordered before every later agent request, so
-    // the value of the line is fully determined at each step. Expected values are built here
-    // from the bursts and the stores alone.
+    // an I/O write with its B received is ordered before every later request, so each value
+    // is exact
     task test_io_write_then_agent();
       nhn_tb_io_burst write;
       nhn_tb_txn txn;
@@ -476,8 +471,7 @@
       expect_no_report("I/O writes then agent access");
     endtask
 
-    // Agent traffic with atomics, I/O bursts, one agent disconnected over APB and connected
-    // again, and a reset in mid-traffic followed by more of the same.
+    // agent traffic, atomics and I/O bursts, with a disconnect, a connect and a reset
     task test_random_mix();
       int unsigned length = (NumAgents > 4) ? 4000 : 6000;
       int leaving = 1 + int'($urandom % (NumAgents - 1));

@@ -232,8 +232,15 @@ Each line names what fails or is missing and why.
   CompAck and behind an Evict whose Comp waits in RSP_OUT. It is missed when the first
   request waits for its CompAck while the agent has any CompAck buffered in RSP_IN. The
   request-pipeline unit bench ties the new hazard inputs off, so it never sees a
-  refusal. An atomic counts as outstanding for as long as its tracker is busy, so a
-  legal request sent right after its CompData can be refused.
+  refusal. `second_req_ack_buffered` sends the CompAck of another line from 16 cycles
+  before to 16 cycles after the second request; in both builds the check missed it only
+  with that CompAck one cycle after the request, which the specification allows. An
+  atomic counts as outstanding for as long as its tracker is busy, so a legal request
+  sent right after its CompData could be refused. `second_req_after_atomic` sends one a
+  cycle after CompData in 24 cases (AW free, AW held, and AW held with every
+  write-tracking entry taken) and saw no refusal in either build. With the table full,
+  CompData waits for the write entry, so no test reaches a tracker that outlives its
+  CompData.
 - The I/O port's bandwidth against the 120-cycle memory is bounded by its line slots
   (8 or 4, each held about 130 cycles by a read) to about 0.05 lines per cycle in the
   large build (0.022 in the small build), well under the 0.25 lines per cycle of its
@@ -262,14 +269,21 @@ Each line names what fails or is missing and why.
   loaded machine. Two small-build tests alone reach 86.2% of lines and 80.9% of
   branches. Three cover points (c_atomic_coarse, c_io_partial_owned,
   c_disconnect_owed) have no test that can reach them yet.
-- Unconfirmed: in an uncommitted small-build experiment, a miss waiting in replay was
-  not served within 400 cycles while another agent's CleanInvalid Comp waited for an
-  RSP_OUT credit held back by that agent. It may be head-of-line blocking on one
-  agent's RSP_OUT credit or a fault of the experiment; no committed test shows it.
+- An earlier uncommitted small-build experiment saw a miss waiting in replay not served
+  within 400 cycles while another agent's CleanInvalid Comp waited for an RSP_OUT credit
+  held back by that agent. `rspo_held_credit` builds that case in both builds: one agent
+  keeps its RSP_OUT slots full with a CleanInvalid Comp and then RetryAcks waiting, while
+  the others stream misses into four SF sets, so that every miss back-invalidates and
+  replays occur. Every request of the other agents completed and the grant bounds of the
+  specification held, so no head-of-line blocking was seen. H in those bounds is taken
+  from the run, so a slow but finite stall only widens the bound.
 - The gate-level check and `make pnr` (the layout) are not written or run yet.
 - The DMA master's random tests accept either value of a line when an agent changed
   it after an I/O write to it was accepted, so a lost I/O write in that window is seen
-  only by the directed tests. No test checks the mapping of AxQOS to request class.
+  only by the directed tests. `io_write_then_agent` checks the exact value where the
+  order is defined (I/O write B received, then agent reads and writes, then I/O reads),
+  and `io_qos_class` checks the mapping of AxQOS to request class through the admission
+  order under a class reservation.
 - `.ci/run` took 21 minutes on an 8-core machine with four jobs and a light load,
   against an aim of ten: lint 61 s, elab 41 s, mutants 811 s (363 s of it building and
   running the baseline benches, then 40 mutants, most in the small build under
