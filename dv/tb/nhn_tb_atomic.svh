@@ -71,27 +71,38 @@ class nhn_tb_atomic_ref;
     return with_word(prior, txn.offset, atomic_result(txn.op, old, txn.operand, txn.compare));
   endfunction
 
-  // The line before an atomic, with none or the oldest few of the I/O writes that the port has
-  // taken but the model has not yet placed. An I/O write can be done at the home, and seen by
-  // the atomic, long before its burst's B.
-  function void priors(line_t line, output line_data_t values[$], output int unsigned tags[$]);
-    line_data_t value = model.value(line);
+  // The line before an atomic: the latest value or one still possible, each with none or the
+  // oldest few of the I/O writes that the port has taken but the model has not yet placed. An
+  // I/O write can be done at the home, and seen by the atomic, long before its burst's B.
+  function void priors(line_t line, output line_data_t values[$], output line_data_t bases[$],
+                       output int tags[$]);
+    line_data_t starts[$];
     values.delete();
+    bases.delete();
     tags.delete();
-    values.push_back(value);
-    tags.push_back(0);
-    if (!model.io_pending.exists(line)) return;
-    foreach (model.io_pending[line][k]) begin
-      value = model.merge(value, model.io_pending[line][k].data, model.io_pending[line][k].strobe);
+    starts.push_back(model.value(line));
+    if (model.alternatives.exists(line))
+      foreach (model.alternatives[line][k]) starts.push_back(model.alternatives[line][k]);
+    foreach (starts[b]) begin
+      line_data_t value = starts[b];
       values.push_back(value);
-      tags.push_back(model.io_pending[line][k].tag);
+      bases.push_back(starts[b]);
+      tags.push_back(-1);
+      if (!model.io_pending.exists(line)) continue;
+      foreach (model.io_pending[line][k]) begin
+        value = model.merge(value, model.io_pending[line][k].data, model.io_pending[line][k].strobe);
+        values.push_back(value);
+        bases.push_back(starts[b]);
+        tags.push_back(int'(model.io_pending[line][k].tag));
+      end
     end
   endfunction
 
-  // place the I/O writes the atomic saw, then the atomic's line as an agent change, so that an
-  // I/O write placed later at its B keeps the value without it possible
-  function void apply(line_t line, int index, int unsigned tag, line_data_t after);
-    if (index > 0) model.io_commit(line, tag, 0, 1);
+  // settle the value the atomic saw and place the I/O writes it saw, then record its line as an
+  // agent change, so that an I/O write placed later at its B keeps the value without it possible
+  function void apply(line_t line, line_data_t base, int tag, line_data_t after);
+    model.settle(line, base);
+    if (tag >= 0) model.io_commit(line, tag, 0, 1);
     note(line);
     model.latest[line] = after;
     model.alternatives.delete(line);
@@ -101,8 +112,9 @@ class nhn_tb_atomic_ref;
   // a full-line memory write seen at the AXI port
   function void observe_write(line_t line, line_data_t data);
     line_data_t values[$];
-    int unsigned tags[$];
-    priors(line, values, tags);
+    line_data_t bases[$];
+    int tags[$];
+    priors(line, values, bases, tags);
     foreach (pending[k]) begin
       nhn_tb_atomic_rec rec = pending[k];
       if (rec.applied || rec.txn.line != line) continue;
@@ -111,7 +123,7 @@ class nhn_tb_atomic_ref;
         if (after == values[n] || data != after) continue;
         rec.applied = 1;
         rec.expect_old = line_word(values[n], rec.txn.offset);
-        apply(line, n, tags[n], after);
+        apply(line, bases[n], tags[n], after);
         applied_at_write++;
         return;
       end
@@ -166,11 +178,12 @@ class nhn_tb_atomic_ref;
     begin
       line_data_t now_value = model.value(txn.line);
       line_data_t values[$];
-      int unsigned tags[$];
-      priors(txn.line, values, tags);
+      line_data_t bases[$];
+      int tags[$];
+      priors(txn.line, values, bases, tags);
       foreach (values[n]) begin
         if (line_word(values[n], txn.offset) == old) begin
-          apply(txn.line, n, tags[n], expected_line(txn, values[n]));
+          apply(txn.line, bases[n], tags[n], expected_line(txn, values[n]));
           applied_at_data++;
           return;
         end
