@@ -99,14 +99,17 @@ class nhn_tb_atomic_ref;
   endfunction
 
   // settle the value the atomic saw and place the I/O writes it saw, then record its line as an
-  // agent change, so that an I/O write placed later at its B keeps the value without it possible
+  // agent change, so that an I/O write placed later at its B keeps the value without it
+  // possible, and in the history that I/O reads are checked against
   function void apply(line_t line, line_data_t base, int tag, line_data_t after);
     model.settle(line, base);
     if (tag >= 0) model.io_commit(line, tag, 0, 1);
     note(line);
+    model.first_note(line);
     model.latest[line] = after;
     model.alternatives.delete(line);
     model.agent_change[line] = now;
+    model.note(line);
   endfunction
 
   // a full-line memory write seen at the AXI port
