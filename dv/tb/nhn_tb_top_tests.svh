@@ -260,6 +260,7 @@
         nhn_tb_txn second;
         nhn_tb_txn txn;
         bit must_refuse;
+        string outcome;
         string what = $sformatf("second request, other CompAck at offset %0d", offset);
 
         agent.hold_ack = 1;
@@ -280,8 +281,10 @@
         wait_cycles(60);
         if (second.done && !second.err)
           fail($sformatf("%s: completed while the first request waited for its CompAck", what));
-        $display("RESULT second_req_ack_buffered offset %0d %s%s", offset,
-                 second.done ? "refused" : "missed", must_refuse ? ", refusal required" : "");
+        if (second.done) outcome = "refused";
+        else outcome = "missed";
+        if (must_refuse) outcome = {outcome, ", refusal required"};
+        $display("RESULT second_req_ack_buffered offset %0d %s", offset, outcome);
         if (second.done) begin
           refused++;
           wait_reports(100);
