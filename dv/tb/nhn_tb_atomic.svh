@@ -71,22 +71,65 @@ class nhn_tb_atomic_ref;
     return with_word(prior, txn.offset, atomic_result(txn.op, old, txn.operand, txn.compare));
   endfunction
 
+  // The line before an atomic: the latest value or one still possible, each with none or the
+  // oldest few of the I/O writes that the port has taken but the model has not yet placed. An
+  // I/O write can be done at the home, and seen by the atomic, long before its burst's B.
+  function void priors(line_t line, output line_data_t values[$], output line_data_t bases[$],
+                       output int tags[$]);
+    line_data_t starts[$];
+    values.delete();
+    bases.delete();
+    tags.delete();
+    starts.push_back(model.value(line));
+    if (model.alternatives.exists(line))
+      foreach (model.alternatives[line][k]) starts.push_back(model.alternatives[line][k]);
+    foreach (starts[b]) begin
+      line_data_t value = starts[b];
+      values.push_back(value);
+      bases.push_back(starts[b]);
+      tags.push_back(-1);
+      if (!model.io_pending.exists(line)) continue;
+      foreach (model.io_pending[line][k]) begin
+        value = model.merge(value, model.io_pending[line][k].data, model.io_pending[line][k].strobe);
+        values.push_back(value);
+        bases.push_back(starts[b]);
+        tags.push_back(int'(model.io_pending[line][k].tag));
+      end
+    end
+  endfunction
+
+  // settle the value the atomic saw and place the I/O writes it saw, then record its line as an
+  // agent change, so that an I/O write placed later at its B keeps the value without it
+  // possible, and in the history that I/O reads are checked against
+  function void apply(line_t line, line_data_t base, int tag, line_data_t after);
+    model.settle(line, base);
+    if (tag >= 0) model.io_commit(line, tag, 0, 1);
+    note(line);
+    model.first_note(line);
+    model.latest[line] = after;
+    model.alternatives.delete(line);
+    model.agent_change[line] = now;
+    model.note(line);
+  endfunction
+
   // a full-line memory write seen at the AXI port
   function void observe_write(line_t line, line_data_t data);
+    line_data_t values[$];
+    line_data_t bases[$];
+    int tags[$];
+    priors(line, values, bases, tags);
     foreach (pending[k]) begin
       nhn_tb_atomic_rec rec = pending[k];
-      line_data_t prior;
-      line_data_t after;
       if (rec.applied || rec.txn.line != line) continue;
-      prior = model.value(line);
-      after = expected_line(rec.txn, prior);
-      if (after == prior || data != after) continue;
-      note(line);
-      rec.applied = 1;
-      rec.expect_old = line_word(prior, rec.txn.offset);
-      model.latest[line] = after;
-      applied_at_write++;
-      return;
+      foreach (values[n]) begin
+        line_data_t after = expected_line(rec.txn, values[n]);
+        if (after == values[n] || data != after) continue;
+        rec.applied = 1;
+        rec.expect_old = line_word(values[n], rec.txn.offset);
+        apply(line, bases[n], tags[n], after);
+        applied_at_write++;
+        return;
+      end
     end
   endfunction
 
@@ -137,12 +180,16 @@ class nhn_tb_atomic_ref;
     // not seen at the memory port yet, or a result equal to the old word
     begin
       line_data_t now_value = model.value(txn.line);
-      if (line_word(now_value, txn.offset) == old) begin
-        line_data_t after = expected_line(txn, now_value);
-        note(txn.line);
-        model.latest[txn.line] = after;
-        applied_at_data++;
-        return;
+      line_data_t values[$];
+      line_data_t bases[$];
+      int tags[$];
+      priors(txn.line, values, bases, tags);
+      foreach (values[n]) begin
+        if (line_word(values[n], txn.offset) == old) begin
+          apply(txn.line, bases[n], tags[n], expected_line(txn, values[n]));
+          applied_at_data++;
+          return;
+        end
       end
       foreach (rec.seen[k]) begin
         if (line_word(
