@@ -25,48 +25,49 @@ module nhn_snp_port
     output snp_flit_t                   snp_flit_o
 );
 
-  logic      [CreditW-1:0] credit_q;
-  logic      [CreditW-1:0] credit_d;
-  logic                    has_credit;
-  trk_mask_t               pick;
-  trk_t                    pick_idx;
-  logic                    pick_valid;
-  logic                    stored_issue;
-  snp_flit_t               stored_flit;
+  logic      [    CreditW-1:0] credit_q;
+  logic      [    CreditW-1:0] credit_d;
+  logic                        has_credit;
+  snp_flit_t [NumTrackers-1:0] stored_flit;
+  logic                        stored_valid;
+  snp_flit_t                   stored_head;
 
   assign has_credit = (credit_q != '0);
 
-  // snoops to different lines may leave in any order, so trackers are served round robin
-  nhn_rr_arb #(
-      .Width(NumTrackers)
-  ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (pending_i),
-      .advance_i(stored_issue),
-      .gnt_o    (pick),
-      .idx_o    (pick_idx),
-      .valid_o  (pick_valid)
-  );
-
-  assign stored_issue = pick_valid && has_credit;
-  assign issued_o = stored_issue ? pick : '0;
-
-  always_comb begin
-    stored_flit = '0;
-    stored_flit.opcode = op_i[pick_idx];
-    stored_flit.fwd = fwd_i[pick_idx];
-    stored_flit.line = line_i[pick_idx];
-    stored_flit.trk = pick_idx;
-    stored_flit.fwd_agent = fwd_agent_i[pick_idx];
-    stored_flit.fwd_txn_id = fwd_txn_i[pick_idx];
+  for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_stored
+    always_comb begin
+      stored_flit[trk_idx]            = '0;
+      stored_flit[trk_idx].opcode     = op_i[trk_idx];
+      stored_flit[trk_idx].fwd        = fwd_i[trk_idx];
+      stored_flit[trk_idx].line       = line_i[trk_idx];
+      stored_flit[trk_idx].trk        = trk_t'(trk_idx);
+      stored_flit[trk_idx].fwd_agent  = fwd_agent_i[trk_idx];
+      stored_flit[trk_idx].fwd_txn_id = fwd_txn_i[trk_idx];
+    end
   end
 
-  // a new snoop goes straight out only when nothing older waits for this agent
-  assign bypass_taken_o = bypass_valid_i && !pick_valid && has_credit;
+  // Snoops to different lines may leave in any order, so trackers are served round robin. The
+  // chosen flit is registered a cycle ahead, because the arbiter and the flit select over every
+  // tracker do not fit in front of the output delay.
+  nhn_trk_issue #(
+      .Width  (NumTrackers),
+      .offer_t(snp_flit_t)
+  ) u_issue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .want_i (pending_i),
+      .offer_i(stored_flit),
+      .valid_o(stored_valid),
+      .offer_o(stored_head),
+      .ready_i(has_credit),
+      .gnt_o  (issued_o)
+  );
 
-  assign snp_valid_o = stored_issue || bypass_taken_o;
-  assign snp_flit_o = pick_valid ? stored_flit : bypass_flit_i;
+  // a new snoop goes straight out only when no stored one is offered
+  assign bypass_taken_o = bypass_valid_i && !stored_valid && has_credit;
+
+  assign snp_valid_o = (stored_valid || bypass_valid_i) && has_credit;
+  assign snp_flit_o = stored_valid ? stored_head : bypass_flit_i;
 
   // credits offered by the agent
   always_comb begin

@@ -381,22 +381,27 @@ module nhn_trackers
       .gnt_o  (wdone_gnt)
   );
 
-  // deferred memory reads
-  trk_mask_t ar_pick;
+  // deferred memory reads, offered from a register because the memory port checks them against
+  // the write-tracking table in the cycle they are taken
+  trk_t [NumTrackers-1:0] ar_offer;
 
-  nhn_rr_arb #(
-      .Width(NumTrackers)
-  ) u_ar_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (ar_want),
-      .advance_i(ar_ready_i),
-      .gnt_o    (ar_pick),
-      .idx_o    (ar_trk_o),
-      .valid_o  (ar_valid_o)
+  for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_ar_offer
+    assign ar_offer[trk] = trk_t'(trk);
+  end
+
+  nhn_trk_issue #(
+      .Width  (NumTrackers),
+      .offer_t(trk_t)
+  ) u_ar (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .want_i (ar_want),
+      .offer_i(ar_offer),
+      .valid_o(ar_valid_o),
+      .offer_o(ar_trk_o),
+      .ready_i(ar_ready_i),
+      .gnt_o  (ar_gnt)
   );
-
-  assign ar_gnt = ar_ready_i ? ar_pick : '0;
 
   // deferred snoops
   trk_mask_t snp_pick;
