@@ -114,9 +114,13 @@ predecessor frees after P3 has decided CHAIN, the pass is woken in its P4 cycle
 and re-enters as WAKE.
 
 A woken successor keeps its predecessor's way pin until its own pass has
-decided, so the line cannot be evicted between the wake and the re-entry. The
-pin is shown under the successor already in the cycle its predecessor frees,
-because a pass whose P2 falls in that cycle would otherwise see the way unpinned.
+decided, so the line cannot be evicted between the wake and the re-entry. A
+tracker keeps its pin through its free cycle, and the successor takes it over at
+the end of that cycle, whether it was already chained or is chained at P4 in
+that cycle. The P2 pin mask counts a freeing tracker's pin while it has a
+successor, because a pass whose P2 falls in the free cycle would otherwise see
+the way unpinned. A pin is dropped in the cycle after the free cycle, so a
+successor chained later finds none to take.
 
 Only new passes look for a chain tail. A re-entry (WAKE or REPLAY) is already
 the oldest transaction on its line, and every other live tracker on the line is
@@ -127,6 +131,31 @@ A pass that decides REPLAY waits for a tracker of its set or an eviction
 tracker to free. A qualifying free that happens after its P3 decision and
 before its P4 registers the waiter releases it at once, because that free
 would otherwise be missed.
+
+Tracker requests
+~~~~~~~~~~~~~~~~
+
+Every tracker asks for the shared resources on its own: P0 re-entry, the
+RSP_OUT queue, the atomic ALU, CompData and I/O write completion. Each of these
+has a registered round-robin issue stage. The winner over all trackers is
+registered and offered in the next cycle, and the offer is replaced every cycle
+whether it is taken or not, so a receiver that cannot take one tracker does not
+hold up the others. The offered tracker is left out of the next choice and is
+kept only when no other tracker asks, which is the order a plain round robin
+would give. The receiver's ready only forms the grant back to the tracker and
+never reaches the arbiter, because the arbiter over 64 trackers and the offer
+select do not fit in one cycle behind the P0 set compare. Deferred memory
+reads, memory writes and data buffer requests are chosen by a plain round robin
+in the cycle they are taken.
+
+Snoops decided at P4 go to the SNP ports in the P4 cycle. A deferred snoop (a
+victim or request that waited for a data buffer) is stored in the snoop unit
+and issued from there. Each agent's SNP port picks among the trackers whose
+snoop waits for that agent through the same registered issue stage, so the SNP
+flit leaves from a register. The P4 snoop goes straight out only in a cycle
+when no stored snoop is offered to that agent, and otherwise is stored like a
+deferred one. Snoops to one agent may leave in any order, because two live
+snoops are never for the same line.
 
 Second request from one agent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

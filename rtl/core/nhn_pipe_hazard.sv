@@ -162,7 +162,7 @@ module nhn_pipe_hazard
 
   // P2 chain tail and pinned ways
   assign p2_chain = p2_chain_q & ~trk_free_i;
-  assign p2_pin   = p2_pin_q & ~trk_free_i & trk_way_valid_i;
+  assign p2_pin   = p2_pin_q & trk_way_valid_i;
 
   always_comb begin
     p2_pred   = '0;

@@ -185,7 +185,7 @@ module nhn_tracker_entry
     req_d         = req_q;
     pred_d        = pred_q;
     has_succ_d    = has_succ_q || succ_mine;
-    pin_valid_d   = pin_valid_q;
+    pin_valid_d   = pin_valid_q && (phase_q != TRK_IDLE);
     pin_way_d     = pin_way_q;
     missed_d      = missed_q;
     failed_d      = failed_q;

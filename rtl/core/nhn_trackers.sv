@@ -140,7 +140,6 @@ module nhn_trackers
 
   // broadcasts
   logic                                         act_pred_gone;
-  logic                                         act_pred_pin_valid;
   set_hash_t                                    freed_sets;
   logic                                         evict_freed;
   trk_mask_t                                    act_alloc;
@@ -148,7 +147,6 @@ module nhn_trackers
   agent_t       [   RspLanes-1:0]               ack_agent;
 
   assign act_pred_gone = free_pulse[act_i.pred] || !busy[act_i.pred];
-  assign act_pred_pin_valid = free_pulse[act_i.pred] && pin_valid[act_i.pred];
 
   for (genvar hash = 0; hash < SetHashes; hash++) begin : g_freed_sets
     trk_mask_t in_set;
@@ -179,7 +177,7 @@ module nhn_trackers
         .act_valid_i         (act_valid_i),
         .act_i               (act_i),
         .act_pred_gone_i     (act_pred_gone),
-        .act_pred_pin_valid_i(act_pred_pin_valid),
+        .act_pred_pin_valid_i(pin_valid[act_i.pred]),
         .act_pred_pin_way_i  (pin_way[act_i.pred]),
         .free_all_i          (free_pulse),
         .pin_valid_all_i     (pin_valid),
@@ -273,15 +271,12 @@ module nhn_trackers
     end
   end
 
-  // A chained successor takes its predecessor's pin in the cycle after the predecessor frees, so in
-  // the free cycle the pin is shown under the successor. Otherwise a pass whose P2 falls in that
-  // cycle sees the way unpinned and can choose it as the victim.
-  for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_pin_view
-    logic take_over;
-    assign take_over = (phase[trk] == TRK_CHAIN) && free_pulse[pred[trk]];
-    assign trk_way_valid_o[trk] = busy[trk] && (pin_valid[trk] || (take_over && pin_valid[pred[trk]]));
-    assign trk_way_o[trk] = take_over ? pin_way[pred[trk]] : pin_way[trk];
-  end
+  // A tracker keeps its pin through its free cycle and its successor takes it over at the end of
+  // that cycle, so the pin is shown under the freeing tracker while a successor waits for it.
+  // Otherwise a pass whose P2 falls in the free cycle sees the way unpinned and can evict it.
+  assign trk_way_valid_o = pin_valid & (busy | (free_pulse & has_succ));
+  assign trk_way_o = pin_way;
+
   // a refused request's tracker is never a chain tail, so nothing waits behind it
   assign trk_has_succ_o = busy & (has_succ | refused);
   assign trk_free_o = free_pulse;
@@ -381,27 +376,22 @@ module nhn_trackers
       .gnt_o  (wdone_gnt)
   );
 
-  // deferred memory reads, offered from a register because the memory port checks them against
-  // the write-tracking table in the cycle they are taken
-  trk_t [NumTrackers-1:0] ar_offer;
+  // deferred memory reads
+  trk_mask_t ar_pick;
 
-  for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_ar_offer
-    assign ar_offer[trk] = trk_t'(trk);
-  end
-
-  nhn_trk_issue #(
-      .Width  (NumTrackers),
-      .offer_t(trk_t)
-  ) u_ar (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .want_i (ar_want),
-      .offer_i(ar_offer),
-      .valid_o(ar_valid_o),
-      .offer_o(ar_trk_o),
-      .ready_i(ar_ready_i),
-      .gnt_o  (ar_gnt)
+  nhn_rr_arb #(
+      .Width(NumTrackers)
+  ) u_ar_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ar_want),
+      .advance_i(ar_ready_i),
+      .gnt_o    (ar_pick),
+      .idx_o    (ar_trk_o),
+      .valid_o  (ar_valid_o)
   );
+
+  assign ar_gnt = ar_ready_i ? ar_pick : '0;
 
   // deferred snoops
   trk_mask_t snp_pick;

@@ -150,13 +150,14 @@ against the 120-cycle memory, is printed by `make test` (`io_bandwidth`): 0.051 
 per cycle for reads and 0.050 for writes in the large build, 0.022 and 0.022 in the
 small build. The line slots bound it (see the known issues).
 
-dv/mutants.tsv holds rows M01 to M45. M04 and M08 left the table because the atomic
-unit rewrote their lines. M31 to M35 (control unit), M36 to M41 (I/O port) and M42 to
-M45 (atomic unit) were drawn with scripts/mutants_draw.py from each unit's own files
-once its tests passed. 40 rows are killed by their named tests and run in CI
-(`make mutants MUTANTS_ARGS=--ci`), most of them in the small build. M07 and M45 are
-waived as equivalent with the reason in the table, and M14 survives (see the known
-issues). `make formal` passes: the bounded proof
+dv/mutants.tsv holds rows M01 to M45. M04 and M08 left the table because the atomic unit
+rewrote their lines, and M14 because the way pin hand-over in nhn_trackers that it named
+was replaced by a pin that lasts through the tracker's free cycle. M31 to M35 (control
+unit), M36 to M41 (I/O port) and M42 to M45 (atomic unit) were drawn with
+scripts/mutants_draw.py from each unit's own files once its tests passed. 40 rows are
+killed by their named tests and run in CI (`make mutants MUTANTS_ARGS=--ci`), most of
+them in the small build. M07 and M45 are waived as equivalent with the reason in the
+table. `make formal` passes: the bounded proof
 (depth 14) and its cover task, and the proof harness run in Verilator for two seeds
 (doc/verification.rst). `make model` passes both
 models (results in doc/models.rst). `make lint` and `make elab` pass on the large, small
@@ -222,12 +223,6 @@ has not been run.
 
 Each line names what fails or is missing and why.
 
-- Mutant M14 (`nhn_trackers`, the way pin a successor takes over when its predecessor
-  frees in the cycle the successor chains) survives every test: only a chain behind an
-  eviction tracker that frees in that cycle, followed by a victim choice in the same set
-  within a few cycles, can tell it apart. The directed test `chain_behind_freeing_eviction`
-  builds that chain, with the eviction's snoop response swept across the successor's chain
-  cycle and a miss to the same set right behind it, and M14 survives it too (large build).
 - A second request to a line from one agent is tested at top level behind a held
   CompAck and behind an Evict whose Comp waits in RSP_OUT. It is missed when the first
   request waits for its CompAck while the agent has any CompAck buffered in RSP_IN. The
