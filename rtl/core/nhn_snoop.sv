@@ -99,7 +99,7 @@ module nhn_snoop
     end
 
     // Only the P4 snoop goes straight to the port. A deferred snoop from the trackers is stored
-    // and leaves a cycle later, because its arbitration cone is too long to reach the port.
+    // first, because its arbitration cone is too long to reach the port.
     assign bypass_valid[agent_idx] = p4_snp_valid_i && p4_targets[agent_idx];
 
     always_comb begin
