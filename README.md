@@ -209,9 +209,19 @@ fails too). Every one starts at a tracker state flop or at the REQ input.
 | write tracking successor links | -181 ps | | tracker write arbiter, write tracking compare |
 
 The request pipeline with the P3 decision and the snoop unit's 64-wide arbiters meet
-timing in both builds. The SNP output path has since been cut: a deferred snoop from
-the trackers is stored and issued from the snoop unit's own state a cycle later, and
-only the P4 snoop goes straight to the port. This was not yet re-timed.
+timing in both builds. Two changes to the tracker side followed this table. A deferred
+snoop from the trackers is stored in the snoop unit, and each SNP port offers its stored
+snoops from a register, so only the P4 snoop goes straight to the port. The tracker
+issue stages no longer let the receiver's ready reach their arbiters, which takes the
+re-entry arbiter off the path from the P0 set compare. A later `make synth` of the
+large build with the stored snoops, before the registered SNP port offer and the issue
+change, had no failing path into the SNP outputs or the snoop unit, -148 ps into the
+re-entry offer and -377 ps on the P0 allocation path (tracker busy bits, free count and
+admission compare at P0, allocation into every tracker entry, 8,192 endpoints). The
+large build was not synthesized after the issue change. nhn_trackers synthesized alone
+at full size with syn/constraints.sdc on its ports has +578 ps into the re-entry offer,
+and -27 ps from a tracker's state to its deferred snoop output, which the constraints
+give 1,556 ps.
 
 Both builds are far past 40,000 cells, and single units of the large build are too
 (the snoop unit with its ports, the trackers), so `make pnr` will run at reduced sizes:
@@ -236,9 +246,11 @@ Each line names what fails or is missing and why.
 - Setup timing at 450 MHz fails before placement in both builds (table above): the
   ingress admission by -2,324 ps (large), the response queues it feeds, the AXI AR
   output, the memory port, the data path and the tracker re-entry by up to -793 ps.
-  A fix is proposed for each path and none is made yet. The SNP output fix is not
-  re-timed, and the large build was not synthesized after the I/O port, atomic and
-  control units were added.
+  A fix is proposed for each path and none is made yet. The large build was not
+  synthesized after the I/O port, atomic and control units were added.
+- The P0 allocation path misses 450 MHz in the large build by -377 ps (text above). Its
+  fix is to register the allocation into the tracker entries and show the tracker taken
+  in the last cycle as busy from that register, which is not made yet.
 - The ingress admission cone misses 450 MHz in synthesis before placement (worst
   slack about -2.3 ns in the large build): the tracker counts feed the per-class
   admission compares, the class choice, the round robin and the offer register in one
