@@ -221,7 +221,10 @@ admission compare at P0, allocation into every tracker entry, 8,192 endpoints). 
 large build was not synthesized after the issue change. nhn_trackers synthesized alone
 at full size with syn/constraints.sdc on its ports has +578 ps into the re-entry offer,
 and -27 ps from a tracker's state to its deferred snoop output, which the constraints
-give 1,556 ps.
+give 1,556 ps. In the small build, `make synth` after both changes has +1,184 ps into
+the re-entry offer (+578 ps before), +997 ps into the SNP flit outputs (+595 ps before)
+and +538 ps from a tracker's state into the stored snoops (+634 ps before), and no
+failing endpoint in the tracker, snoop or request pipeline units.
 
 Both builds are far past 40,000 cells, and single units of the large build are too
 (the snoop unit with its ports, the trackers), so `make pnr` will run at reduced sizes:
