@@ -140,7 +140,6 @@ module nhn_trackers
 
   // broadcasts
   logic                                         act_pred_gone;
-  logic                                         act_pred_pin_valid;
   set_hash_t                                    freed_sets;
   logic                                         evict_freed;
   trk_mask_t                                    act_alloc;
@@ -148,7 +147,6 @@ module nhn_trackers
   agent_t       [   RspLanes-1:0]               ack_agent;
 
   assign act_pred_gone = free_pulse[act_i.pred] || !busy[act_i.pred];
-  assign act_pred_pin_valid = free_pulse[act_i.pred] && pin_valid[act_i.pred];
 
   for (genvar hash = 0; hash < SetHashes; hash++) begin : g_freed_sets
     trk_mask_t in_set;
@@ -179,7 +177,7 @@ module nhn_trackers
         .act_valid_i         (act_valid_i),
         .act_i               (act_i),
         .act_pred_gone_i     (act_pred_gone),
-        .act_pred_pin_valid_i(act_pred_pin_valid),
+        .act_pred_pin_valid_i(pin_valid[act_i.pred]),
         .act_pred_pin_way_i  (pin_way[act_i.pred]),
         .free_all_i          (free_pulse),
         .pin_valid_all_i     (pin_valid),
@@ -273,15 +271,12 @@ module nhn_trackers
     end
   end
 
-  // A chained successor takes its predecessor's pin in the cycle after the predecessor frees, so in
-  // the free cycle the pin is shown under the successor. Otherwise a pass whose P2 falls in that
-  // cycle sees the way unpinned and can choose it as the victim.
-  for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_pin_view
-    logic take_over;
-    assign take_over = (phase[trk] == TRK_CHAIN) && free_pulse[pred[trk]];
-    assign trk_way_valid_o[trk] = busy[trk] && (pin_valid[trk] || (take_over && pin_valid[pred[trk]]));
-    assign trk_way_o[trk] = take_over ? pin_way[pred[trk]] : pin_way[trk];
-  end
+  // A tracker keeps its pin through its free cycle and its successor takes it over at the end of
+  // that cycle, so the pin is shown under the freeing tracker while a successor waits for it.
+  // Otherwise a pass whose P2 falls in the free cycle sees the way unpinned and can evict it.
+  assign trk_way_valid_o = pin_valid & (busy | (free_pulse & has_succ));
+  assign trk_way_o = pin_way;
+
   // a refused request's tracker is never a chain tail, so nothing waits behind it
   assign trk_has_succ_o = busy & (has_succ | refused);
   assign trk_free_o = free_pulse;

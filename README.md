@@ -150,13 +150,14 @@ against the 120-cycle memory, is printed by `make test` (`io_bandwidth`): 0.051 
 per cycle for reads and 0.050 for writes in the large build, 0.022 and 0.022 in the
 small build. The line slots bound it (see the known issues).
 
-dv/mutants.tsv holds rows M01 to M45. M04 and M08 left the table because the atomic
-unit rewrote their lines. M31 to M35 (control unit), M36 to M41 (I/O port) and M42 to
-M45 (atomic unit) were drawn with scripts/mutants_draw.py from each unit's own files
-once its tests passed. 40 rows are killed by their named tests and run in CI
-(`make mutants MUTANTS_ARGS=--ci`), most of them in the small build. M07 and M45 are
-waived as equivalent with the reason in the table, and M14 survives (see the known
-issues). `make formal` passes: the bounded proof
+dv/mutants.tsv holds rows M01 to M45. M04 and M08 left the table because the atomic unit
+rewrote their lines, and M14 because the way pin hand-over in nhn_trackers that it named
+was replaced by a pin that lasts through the tracker's free cycle. M31 to M35 (control
+unit), M36 to M41 (I/O port) and M42 to M45 (atomic unit) were drawn with
+scripts/mutants_draw.py from each unit's own files once its tests passed. 40 rows are
+killed by their named tests and run in CI (`make mutants MUTANTS_ARGS=--ci`), most of
+them in the small build. M07 and M45 are waived as equivalent with the reason in the
+table. `make formal` passes: the bounded proof
 (depth 14) and its cover task, and the proof harness run in Verilator for two seeds
 (doc/verification.rst). `make model` passes both
 models (results in doc/models.rst). `make lint` and `make elab` pass on the large, small
@@ -208,9 +209,22 @@ fails too). Every one starts at a tracker state flop or at the REQ input.
 | write tracking successor links | -181 ps | | tracker write arbiter, write tracking compare |
 
 The request pipeline with the P3 decision and the snoop unit's 64-wide arbiters meet
-timing in both builds. The SNP output path has since been cut: a deferred snoop from
-the trackers is stored and issued from the snoop unit's own state a cycle later, and
-only the P4 snoop goes straight to the port. This was not yet re-timed.
+timing in both builds. Two changes to the tracker side followed this table. A deferred
+snoop from the trackers is stored in the snoop unit, and each SNP port offers its stored
+snoops from a register, so only the P4 snoop goes straight to the port. The tracker
+issue stages no longer let the receiver's ready reach their arbiters, which takes the
+re-entry arbiter off the path from the P0 set compare. A later `make synth` of the
+large build with the stored snoops, before the registered SNP port offer and the issue
+change, had no failing path into the SNP outputs or the snoop unit, -148 ps into the
+re-entry offer and -377 ps on the P0 allocation path (tracker busy bits, free count and
+admission compare at P0, allocation into every tracker entry, 8,192 endpoints). The
+large build was not synthesized after the issue change. nhn_trackers synthesized alone
+at full size with syn/constraints.sdc on its ports has +578 ps into the re-entry offer,
+and -27 ps from a tracker's state to its deferred snoop output, which the constraints
+give 1,556 ps. In the small build, `make synth` after both changes has +1,184 ps into
+the re-entry offer (+578 ps before), +997 ps into the SNP flit outputs (+595 ps before)
+and +538 ps from a tracker's state into the stored snoops (+634 ps before), and no
+failing endpoint in the tracker, snoop or request pipeline units.
 
 The AR output, the memory port wait entries, the write tracking successor links and
 the DAT_OUT flit registers have since been restructured. The AR channel is driven
@@ -231,12 +245,6 @@ has not been run.
 
 Each line names what fails or is missing and why.
 
-- Mutant M14 (`nhn_trackers`, the way pin a successor takes over when its predecessor
-  frees in the cycle the successor chains) survives every test: only a chain behind an
-  eviction tracker that frees in that cycle, followed by a victim choice in the same set
-  within a few cycles, can tell it apart. The directed test `chain_behind_freeing_eviction`
-  builds that chain, with the eviction's snoop response swept across the successor's chain
-  cycle and a miss to the same set right behind it, and M14 survives it too (large build).
 - A second request to a line from one agent is tested at top level behind a held
   CompAck and behind an Evict whose Comp waits in RSP_OUT. It is missed when the first
   request waits for its CompAck while the agent has any CompAck buffered in RSP_IN. The
@@ -264,6 +272,13 @@ Each line names what fails or is missing and why.
   Registering the R beat before the route lookup would cut it at one cycle of read
   latency. The SNP output fix is not re-timed, and the large
   build was not synthesized after the I/O port, atomic and control units were added.
+  ingress admission by -2,324 ps (large), the response queues it feeds, the AXI AR
+  output, the memory port, the data path and the tracker re-entry by up to -793 ps.
+  A fix is proposed for each path and none is made yet. The large build was not
+  synthesized after the I/O port, atomic and control units were added.
+- The P0 allocation path misses 450 MHz in the large build by -377 ps (text above). Its
+  fix is to register the allocation into the tracker entries and show the tracker taken
+  in the last cycle as busy from that register, which is not made yet.
 - The ingress admission cone misses 450 MHz in synthesis before placement (worst
   slack about -2.3 ns in the large build): the tracker counts feed the per-class
   admission compares, the class choice, the round robin and the offer register in one
