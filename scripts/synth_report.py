@@ -3,9 +3,9 @@ import pathlib
 import re
 import sys
 
-SF_MACRO = re.compile(r"fakeram7_(\d+)x(\d+)$")
-SECTIONS = ("cells", "std_area", "macros", "macro_area", "buffers", "period", "wns", "tns",
-            "failing_endpoints")
+MACRO_SHAPE = re.compile(r"fake\w*?_(\d+)x(\d+)$")
+SECTIONS = ("cells", "std_area", "macros", "macro_area", "buffers", "registers",
+            "clocked_registers", "period", "wns", "tns", "failing_endpoints")
 
 
 def config_value(text, name):
@@ -30,6 +30,7 @@ def main():
 
     figures = {}
     macros = {}
+    sf_macros = {}
     units = []
     paths = []
     unit_paths = {}
@@ -39,6 +40,8 @@ def main():
             continue
         if words[0] == "macro":
             macros[words[1]] = int(words[2])
+        elif words[0] == "sf_macro":
+            sf_macros[words[1]] = int(words[2])
         elif words[0] == "unit":
             units.append((words[1], float(words[2]), int(words[3])))
         elif words[0] == "path" and words[1].isdigit():
@@ -58,13 +61,18 @@ def main():
     if missing:
         sys.exit(f"FAIL synth {build}: report lacks {', '.join(missing)}")
 
-    # snoop-filter storage from the macros in the netlist
+    if figures["registers"] == 0 or figures["clocked_registers"] < figures["registers"]:
+        sys.exit(f"FAIL synth {build}: {int(figures['clocked_registers'])} of "
+                 f"{int(figures['registers'])} registers are on the clock")
+
+    # snoop-filter storage from the macros placed under the array
     tracked = config_value(config, "SfSets") * config_value(config, "SfWays")
     sf_bits = 0
-    for name, count in macros.items():
-        shape = SF_MACRO.match(name)
-        if shape:
-            sf_bits += count * int(shape.group(1)) * int(shape.group(2))
+    for name, count in sf_macros.items():
+        shape = MACRO_SHAPE.match(name)
+        if not shape:
+            sys.exit(f"FAIL synth {build}: snoop-filter macro {name} has no size in its name")
+        sf_bits += count * int(shape.group(1)) * int(shape.group(2))
     if sf_bits == 0:
         sys.exit(f"FAIL synth {build}: no snoop-filter macro in the netlist")
     per_line = sf_bits / tracked
@@ -79,6 +87,7 @@ def main():
 
     print(f"timing {build}: period {figures['period']:.0f} ps, slow corner, before placement, "
           f"{int(figures['buffers'])} buffers added on high-fanout nets")
+    print(f"timing {build}: {int(figures['registers'])} registers, all on core_clock")
     print(f"timing {build}: WNS {figures['wns']:.1f} ps, TNS {figures['tns']:.1f} ps, "
           f"{int(figures['failing_endpoints'])} failing endpoints")
     for unit, slack, count in sorted(units, key=lambda item: item[1]):

@@ -38,6 +38,7 @@ set std_area 0.0
 set macro_count 0
 set macro_area 0.0
 array set macro_kinds {}
+array set sf_kinds {}
 set dbu [expr { double([$block getDbUnitsPerMicron]) }]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -51,6 +52,13 @@ foreach inst [$block getInsts] {
     } else {
       set macro_kinds($kind) 1
     }
+    if { [string match {*u_sf_array[./]*} [$inst getName]] } {
+      if { [info exists sf_kinds($kind)] } {
+        incr sf_kinds($kind)
+      } else {
+        set sf_kinds($kind) 1
+      }
+    }
   } else {
     incr std_cells
     set std_area [expr { $std_area + $area }]
@@ -63,6 +71,9 @@ puts $out [format "macro_area %.1f" $macro_area]
 foreach kind [lsort [array names macro_kinds]] {
   puts $out "macro $kind $macro_kinds($kind)"
 }
+foreach kind [lsort [array names sf_kinds]] {
+  puts $out "sf_macro $kind $sf_kinds($kind)"
+}
 
 # resets are unbuffered until placement, so only data pins are timed before it
 set_false_path -from [get_ports rst_ni]
@@ -71,6 +82,10 @@ set sta_recovery_removal_checks_enabled 0
 # high-fanout nets get the buffer trees that the flow would otherwise add after placement
 repair_design -pre_placement
 puts $out "buffers [expr { [llength [[ord::get_db_block] getInsts]] - $std_cells - $macro_count }]"
+
+# every flop must be on the clock, or its paths would drop out of the figures unseen
+puts $out "registers [llength [all_registers -edge_triggered]]"
+puts $out "clocked_registers [llength [all_registers -edge_triggered -clock core_clock]]"
 
 # setup at the slow corner, in picoseconds
 set wns [sta::time_sta_ui [sta::worst_slack_cmd max]]
