@@ -164,59 +164,82 @@ and formal builds and the two shipped builds respectively.
 
 ### Synthesis and timing
 
-`make synth` runs the stock flow's synthesis with syn/config.mk and maps each unit on
-its own (`SYNTH_HIERARCHICAL`). Mapped flat, the large build did not finish, because
-the flow's final ABC mapping with its speed script runs over the whole flattened
-netlist, and `SYNTH_ARGS = -noabc` removes only the ABC call inside Yosys `synth`, not
-that one. Mapped by unit, the large build takes about 55 minutes and the small build
-about 7 on a loaded 8-core machine. The netlist is then loaded into OpenROAD, its
-high-fanout nets get buffer trees from `repair_design -pre_placement`, and setup is
-timed at the slow corner (WC) against syn/constraints.sdc with no wire parasitics.
-The reset input is not timed before placement. The target prints the worst path into
-every failing unit and fails if a report section is missing.
+`make synth` runs the stock flow's synthesis with syn/config.mk. Every unit larger than
+the platform's keep size (1,000 NAND2 equivalents) is mapped on its own
+(`SYNTH_HIERARCHICAL`), because the flow's final ABC mapping over the flat large build
+does not finish, and `SYNTH_ARGS = -noabc` removes only the ABC call inside Yosys
+`synth`, not that one. The netlist is loaded into OpenROAD, its high-fanout nets get
+buffer trees from `repair_design -pre_placement`, and setup is timed at the slow
+corner (WC) against syn/constraints.sdc with no wire parasitics. The reset input is
+not timed before placement. The target fails if a report section is missing, if a
+register is not on the clock, or if the SF macros hold more than 40 bits per tracked
+line.
 
-| figure (`make synth`) | large | small | requirement |
+The kept hierarchy bounds only what one ABC run maps. OpenROAD links the netlist flat
+(`OPENROAD_HIERARCHICAL` is not set), so the timing run sees one top-level netlist and
+times every path between flops, macros and ports, across unit boundaries as well as
+inside them. Most of the worst paths below cross units, for example from a tracker
+entry through the request pipeline into the ingress. What the hierarchy costs is
+optimization across boundaries: constants and unused outputs are not propagated into
+the next unit, and a path through several units is mapped in pieces, so such paths and
+the cell count can come out worse than a flat mapping would give.
+
+The SF bits are counted from the macros placed under the SF array instance. On a
+loaded 8-core machine the large build took 70 minutes to synthesize and 25 minutes to
+time, the small build about 25 minutes in all.
+
+| figure (`make synth`) | large, before the timing changes | small, with the timing changes | requirement |
 |---|---|---|---|
-| standard cells | 667,816 | 180,713 | |
-| standard-cell area | 77,658 um^2 | 23,753 um^2 | |
+| standard cells | 864,674 | 211,319 | |
+| standard-cell area | 99,489 um^2 | 27,393 um^2 | |
 | macros | 64 fakeram7_2048x39, 6 fakeregfile_32x46 | 8 fakeram7_2048x39 | |
 | macro area | 217,380 um^2 | 27,096 um^2 | |
 | SF bits per tracked line (netlist macros) | 39.00 | 39.00 | at most 40 |
-| buffers added on high-fanout nets | 50,283 | 14,749 | |
-| worst negative slack at 2,222 ps | -2,324 ps | -1,773 ps | 0 |
-| total negative slack | -8,818,901 ps | -1,044,681 ps | 0 |
-| failing endpoints | 17,793 | 867 | 0 |
+| buffers added on high-fanout nets | 68,285 | 17,728 | |
+| worst slack at 2,222 ps | -2,405 ps | +150 ps | 0 or more |
+| total negative slack | -10,310,087 ps | 0 ps | 0 |
+| failing endpoints | 17,358 | 0 | 0 |
 
-The large build was measured on the design before the I/O port, the atomic unit, the
-control unit and the split of the ingress admission into nhn_ingress_grant, because a
-run of it takes about 75 minutes. The small build was measured with every unit. Its
-worst path starts at the REQ input, because a flit arriving in the cycle is offered at
-once. The I/O port and the control unit meet timing there.
+Both columns contain every unit. The large column is the design before the timing
+changes: the registered REQ input and admission margins in the ingress, RetryAck and
+CreditGrant written to their queues from a register, deferred reads and stored snoops
+offered from registers in the trackers, the AR channel driven from a register loaded
+at the P3 decision, and staged write requests and forwarded data in the memory port
+and data path. The small column includes them. The large build with these changes has
+not been measured yet.
 
-Failing paths by unit, worst slack first (large build, then the small build where it
-fails too). Every one starts at a tracker state flop or at the REQ input.
+Failing endpoints of the large build before the timing changes, by unit:
 
-| endpoint unit | large | small | logic on the worst path |
+| endpoint | worst slack | failing endpoints | start of the worst path |
 |---|---|---|---|
-| ingress admission and class arbiters | -2,324 ps | -1,773 ps | tracker counts, admission compares, class choice, round robin, slot mux |
-| RetryAck and CreditGrant queues in nhn_rsp_out | -2,063 ps | -1,301 ps | the ingress cone above, then the response queue write |
-| AXI AR valid output | -793 ps | -360 ps | tracker AR arbiter, read-after-write check against write tracking |
-| memory port wait entries | -367 ps | | as the AR output |
-| DAT_OUT flit registers in nhn_data_path | -344 ps | | tracker data request, data path selection |
-| tracker re-entry requests | -296 ps | | tracker re-entry arbiter, pipeline ready, back into the entries |
-| SNP flit and valid outputs | -192 ps | | tracker snoop arbiter, snoop unit bypass to the port |
-| write tracking successor links | -181 ps | | tracker write arbiter, write tracking compare |
+| ingress class arbiters, offer and grant state | -2,405 ps | 1,581 | tracker entry state, through the tracker counts |
+| RetryAck queues in nhn_rsp_out | -2,168 ps | 784 | as above, through the ingress |
+| CreditGrant queues in nhn_rsp_out | -1,595 ps | 784 | as above |
+| AXI AR valid and address outputs | -872 ps | 39 | tracker entry state, AR arbiter, read-after-write check |
+| atomic unit output valid | -499 ps | 2 | R ID input, through the data path |
+| DAT_OUT flit registers and data path state | -477 ps | 4,774 | R ID input |
+| memory port wait entries | -475 ps | 513 | tracker entry state, AR arbiter |
+| tracker entries | -377 ps | 8,192 | tracker entry state, through the request pipeline |
+| write tracking links | -227 ps | 576 | tracker entry state, write arbiter |
+| DAT_IN arbiter and DAT_IN FIFO counts | -177 ps | 38 | R ID input, R routing into the DAT_IN eligibility |
+| tracker re-entry offers | -148 ps | 73 | pipeline stage valid, SF bank stall |
+| request pipeline | -61 ps | 1 | tracker entry state |
+| AXI RREADY output | -11 ps | 1 | R ID input, in the same cycle |
 
-The request pipeline with the P3 decision and the snoop unit's 64-wide arbiters meet
-timing in both builds. The SNP output path has since been cut: a deferred snoop from
-the trackers is stored and issued from the snoop unit's own state a cycle later, and
-only the P4 snoop goes straight to the port. This was not yet re-timed.
+The SF array, banks, decision and sweep, the snoop unit and its ports, the control unit
+and the I/O port meet timing in both builds.
 
-Both builds are far past 40,000 cells, and single units of the large build are too
-(the snoop unit with its ports, the trackers), so `make pnr` will run at reduced sizes:
-the top level with a reduced configuration package, from the same syn/config.mk and
-syn/constraints.sdc. The full-size design is covered by `make synth` only. The layout
-has not been run.
+### Layout plan
+
+The large build has about 865,000 cells and single units of it are far past 40,000
+(the trackers with their entries about 229,000, the snoop unit with its ports about
+173,000). The small build has about 211,000 cells, and its largest units are under
+40,000, but its worst paths run from the trackers through the request pipeline into
+the ingress, which a layout unit by unit would time only against port budgets. `make
+pnr` will therefore lay out the whole top level at reduced sizes, with a reduced
+configuration package that keeps the SF macros, from the same syn/config.mk and
+syn/constraints.sdc. The full-size design is timed by `make synth` only, before
+placement. Neither the reduced package nor the layout exists yet.
 
 ## Known issues
 
@@ -238,16 +261,12 @@ Each line names what fails or is missing and why.
   (8 or 4, each held about 130 cycles by a read) to about 0.05 lines per cycle in the
   large build (0.022 in the small build), well under the 0.25 lines per cycle of its
   data bus.
-- Setup timing at 450 MHz fails before placement in both builds (table above): the
-  ingress admission by -2,324 ps (large), the response queues it feeds, the AXI AR
-  output, the memory port, the data path and the tracker re-entry by up to -793 ps.
-  A fix is proposed for each path and none is made yet. The SNP output fix is not
-  re-timed, and the large build was not synthesized after the I/O port, atomic and
-  control units were added.
-- The ingress admission cone misses 450 MHz in synthesis before placement (worst
-  slack about -2.3 ns in the large build): the tracker counts feed the per-class
-  admission compares, the class choice, the round robin and the offer register in one
-  cycle. The counts and the per-class admission results are to be registered.
+- Setup timing at 450 MHz before placement is met in the small build with the timing
+  changes (worst slack +150 ps) and not yet measured in the large build with them.
+  Before them the large build failed by -2,405 ps in the ingress admission and by up
+  to -872 ps elsewhere (table above). Paths from the R ID input through the R routing
+  into the DAT_IN arbitration, the atomic unit and RREADY (-499 to -11 ps) were not
+  among the paths restructured, and the large run will show whether they remain.
 - With granted resends arriving back to back from one class alone, the free trackers
   drop one below the eviction reserve with no eviction live (`large retry_starve_prompt`):
   a granted request waiting in the offer register is still counted as backed by a
