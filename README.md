@@ -179,7 +179,7 @@ The kept hierarchy bounds only what one ABC run maps. OpenROAD links the netlist
 (`OPENROAD_HIERARCHICAL` is not set), so the timing run sees one top-level netlist and
 times every path between flops, macros and ports, across unit boundaries as well as
 inside them. Most of the worst paths below cross units, for example from a tracker
-entry through the request pipeline into the ingress. What the hierarchy costs is
+entry through the tracker counts into the ingress arbiters. What the hierarchy costs is
 optimization across boundaries: constants and unused outputs are not propagated into
 the next unit, and a path through several units is mapped in pieces, so such paths and
 the cell count can come out worse than a flat mapping would give.
