@@ -221,7 +221,7 @@ Failing endpoints of the large build before the timing changes, by unit:
 | memory port wait entries | -475 ps | 513 | tracker entry state, AR arbiter |
 | tracker entries | -377 ps | 8,192 | tracker entry state, through the request pipeline |
 | write tracking links | -227 ps | 576 | tracker entry state, write arbiter |
-| DAT_IN arbiter and DAT_IN FIFO counts | -177 ps | 38 | R ID input, R routing into the DAT_IN eligibility |
+| DAT_IN arbiter and DAT_IN FIFO counts (since cut) | -177 ps | 38 | R ID input, R routing into the DAT_IN eligibility |
 | tracker re-entry offers | -148 ps | 73 | pipeline stage valid, SF bank stall |
 | request pipeline | -61 ps | 1 | tracker entry state |
 | AXI RREADY output | -11 ps | 1 | R ID input, in the same cycle |
@@ -264,9 +264,9 @@ Each line names what fails or is missing and why.
 - Setup timing at 450 MHz before placement is met in the small build with the timing
   changes (worst slack +150 ps) and not yet measured in the large build with them.
   Before them the large build failed by -2,405 ps in the ingress admission and by up
-  to -872 ps elsewhere (table above). Paths from the R ID input through the R routing
-  into the DAT_IN arbitration, the atomic unit and RREADY (-499 to -11 ps) were not
-  among the paths restructured, and the large run will show whether they remain.
+  to -872 ps elsewhere (table above). Paths from the R ID input through the R route
+  lookup into the DAT_OUT flit, the atomic unit and RREADY (-499 to -11 ps) remain,
+  because the R cut-through routes a beat in its own cycle.
 - With granted resends arriving back to back from one class alone, the free trackers
   drop one below the eviction reserve with no eviction live (`large retry_starve_prompt`):
   a granted request waiting in the offer register is still counted as backed by a
