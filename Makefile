@@ -6,6 +6,7 @@ BUILDS ?= large small
 LINT_BUILDS ?= large small formal
 BUILD_DIR ?= build
 JOBS ?= 2
+SIM_PRUNE ?= no
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
@@ -49,7 +50,7 @@ elab:
 	@echo "elab passed"
 
 test:
-	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) VERILATOR="$(VERILATOR)" \
+	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) VERILATOR="$(VERILATOR)" SIM_PRUNE=$(SIM_PRUNE) \
 	  VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS)" scripts/run_tests.sh
 
 coverage:

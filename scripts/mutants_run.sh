@@ -37,6 +37,7 @@ esac
 rm -rf "$work/baseline"
 mkdir -p "$work"
 export CCACHE_DIR=${CCACHE_DIR:-$work/ccache}
+export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-1G}
 export CCACHE_BASEDIR=$work
 
 # rows to run
@@ -95,15 +96,23 @@ copy_tree() {
 }
 
 mutate_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 tree
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 tree result
   tree=$work/$id/tree
   copy_tree "$tree"
   if ! python3 -c "$APPLY_PY" "$tree/$file" "$line" "$old" "$new"; then
-    echo "$id stale"
-    return
+    result=stale
+  else
+    read -r build name seed <<<"$test"
+    result=$(run_test "$tree" "$build" "$name" "$seed" "$work/$id")
   fi
-  read -r build name seed <<<"$test"
-  echo "$id $(run_test "$tree" "$build" "$name" "$seed" "$work/$id")"
+  echo "$id $result"
+
+  # a mutant's tree and objects take about 300 MB, so only its logs are kept
+  if [[ -f $work/$id/compile.log ]]; then
+    tail -n 40 "$work/$id/compile.log" >"$work/$id/compile-tail.log"
+    rm -f "$work/$id/compile.log"
+  fi
+  rm -rf "$tree" "$work/$id/obj"
 }
 APPLY_PY='
 import sys
@@ -142,6 +151,7 @@ if [[ $baseline_ok -ne 1 ]]; then
   exit 1
 fi
 
+rm -rf "$work"/baseline/*.obj
 echo "baselines built and run in $((SECONDS - start)) s"
 start=$SECONDS
 cut -f 1,2,3,7,8,9 "$work/rows.tsv" |

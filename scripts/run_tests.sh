@@ -10,6 +10,7 @@ TOP_LIST=dv/tb/tests.list
 UNIT_LIST=dv/unit/tests.list
 KNOWN=dv/known_issues.txt
 ONLY=${ONLY:-}
+SIM_PRUNE=${SIM_PRUNE:-no}
 # the coverage run adds its cover points and names one data file per test
 EXTRA_FILES=${EXTRA_FILES:-}
 COVERAGE_DIR=${COVERAGE_DIR:-}
@@ -70,6 +71,10 @@ compile() {
   if $VERILATOR $VERILATOR_SIM_FLAGS -Mdir "$dir/obj" -o sim \
       -f "rtl/nhn_$build.f" -f "$flist" $EXTRA_FILES --top-module "$top" >"$dir/compile.log" 2>&1; then
     echo "built $build $bench"
+    # the objects of a large bench take about 300 MB, and the tests need only the binary
+    if [[ $SIM_PRUNE == yes ]]; then
+      find "$dir/obj" -mindepth 1 ! -name sim -delete
+    fi
   else
     echo "FAIL build $build $bench (see $dir/compile.log)"
     tail -n 20 "$dir/compile.log" | sed 's/^/  /'
@@ -77,7 +82,7 @@ compile() {
   fi
 }
 export -f compile
-export BUILD_DIR VERILATOR VERILATOR_SIM_FLAGS EXTRA_FILES COVERAGE_DIR
+export BUILD_DIR VERILATOR VERILATOR_SIM_FLAGS EXTRA_FILES COVERAGE_DIR SIM_PRUNE
 xargs -P "$JOBS" -L 1 bash -c 'compile "$0" "$1"' <"$out/bins.txt"
 
 # run
