@@ -12,60 +12,76 @@ SLANG ?= slang
 YOSYS ?= yosys
 
 VLT_WAIVERS := rtl/lint/verilator.vlt
+# the run-once code, which registers every coverage point, is compiled without optimisation,
+# because at -O1 one such file can take many minutes
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	-Wno-TIMESCALEMOD --x-assign unique --x-initial unique -O2 -CFLAGS -O1 -j $(JOBS)
+	-Wno-TIMESCALEMOD --x-assign unique --x-initial unique -O2 \
+	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+
+# The benches of make test are also the coverage builds and the mutants' builds. Their C++
+# is split into small files and compiled under ccache, so that a mutant recompiles only the
+# files its fault changes.
+TEST_SIM_FLAGS := $(VERILATOR_SIM_FLAGS) --output-groups 0 --output-split 5000 \
+	--coverage-line --coverage-user $(if $(shell command -v ccache),-MAKEFLAGS OBJCACHE=ccache)
+TEST_EXTRA_FILES := dv/cover/coverage.vlt dv/cover/nhn_cover_points.sv
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_MAXSIZE ?= 1G
+export CCACHE_BASEDIR ?= $(CURDIR)
+TEST_ENV = BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) VERILATOR="$(VERILATOR)" \
+	VERILATOR_SIM_FLAGS="$(TEST_SIM_FLAGS)" EXTRA_FILES="$(TEST_EXTRA_FILES)"
 
 .PHONY: help lint elab test coverage formal model mutants synth clean
 
 help:
 	@echo "targets: lint elab test coverage formal model mutants synth clean"
 
+# each build is linted and elaborated as its own job
 lint:
-	@failed=0; \
-	for build in $(LINT_BUILDS); do \
-	  echo "lint verilator $$build"; \
-	  $(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f rtl/nhn_$$build.f --top-module nhn_top \
-	    || failed=1; \
-	  echo "lint slang $$build"; \
-	  $(SLANG) -q --error-limit=50 -f rtl/nhn_$$build.f --top nhn_top || failed=1; \
-	done; \
-	if [ $$failed -ne 0 ]; then echo "lint failed"; exit 1; fi
+	@$(MAKE) --no-print-directory -k -j $(JOBS) -O \
+	  $(foreach build,$(LINT_BUILDS),lint-verilator-$(build) lint-slang-$(build)) \
+	  || { echo "lint failed"; exit 1; }
 	@echo "lint passed"
+
+lint-verilator-%:
+	@echo "lint verilator $*"
+	@$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f rtl/nhn_$*.f --top-module nhn_top
+
+lint-slang-%:
+	@echo "lint slang $*"
+	@$(SLANG) -q --error-limit=50 -f rtl/nhn_$*.f --top nhn_top
 
 elab:
 	@mkdir -p $(BUILD_DIR)/elab
-	@failed=0; \
-	for build in $(BUILDS); do \
-	  echo "elab $$build"; \
-	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$$build.log \
-	    -p "read_slang -DSYNTHESIS -f rtl/nhn_$$build.f --top nhn_top; \
-	        hierarchy -check -top nhn_top; proc; \
-	        check -assert -nolatches; \
-	        select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	        write_rtlil $(BUILD_DIR)/elab/$$build.il" \
-	    || { echo "elab $$build failed, see $(BUILD_DIR)/elab/$$build.log"; failed=1; continue; }; \
-	  python3 scripts/undriven.py $(BUILD_DIR)/elab/$$build.il || failed=1; \
-	done; \
-	if [ $$failed -ne 0 ]; then echo "elab failed"; exit 1; fi
+	@$(MAKE) --no-print-directory -k -j $(JOBS) -O $(foreach build,$(BUILDS),elab-$(build)) \
+	  || { echo "elab failed"; exit 1; }
 	@echo "elab passed"
 
+elab-%:
+	@echo "elab $*"
+	@$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log \
+	  -p "read_slang -DSYNTHESIS -f rtl/nhn_$*.f --top nhn_top; \
+	      hierarchy -check -top nhn_top; proc; \
+	      check -assert -nolatches; \
+	      select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	      write_rtlil $(BUILD_DIR)/elab/$*.il" \
+	  || { echo "elab $* failed, see $(BUILD_DIR)/elab/$*.log"; exit 1; }
+	@python3 scripts/undriven.py $(BUILD_DIR)/elab/$*.il
+
 test:
-	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) VERILATOR="$(VERILATOR)" SIM_PRUNE=$(SIM_PRUNE) \
-	  VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS)" scripts/run_tests.sh
+	@$(TEST_ENV) SIM_PRUNE=$(SIM_PRUNE) scripts/run_tests.sh
 
 coverage:
-	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) VERILATOR="$(VERILATOR)" \
-	  VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS)" scripts/coverage.sh
+	@$(TEST_ENV) scripts/coverage.sh
 
 formal:
 	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) VERILATOR="$(VERILATOR)" \
-	  VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS)" scripts/formal.sh
+	  VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS) -j $(JOBS)" scripts/formal.sh
 
 model:
 	@scripts/run_models.sh $(BUILD_DIR)/model
 
 mutants:
-	@BUILD_DIR=$(BUILD_DIR) scripts/mutants_run.sh $(MUTANTS_ARGS)
+	@$(TEST_ENV) scripts/mutants_run.sh $(MUTANTS_ARGS)
 
 SYNTH_BUILDS ?= large small
 SYNTH_WORK := $(abspath $(BUILD_DIR))/synth

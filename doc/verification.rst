@@ -6,9 +6,8 @@ checked by SymbiYosys through a harness, ``formal/nhn_formal_tb.sv``, that place
 ``nhn_top`` between two model agents and a model memory. ``make formal`` runs the
 proof tasks of ``formal/nhn_formal.sby`` and then runs the same harness in Verilator
 with its choices drawn at random, where every property is checked again as a
-concurrent assertion. ``make coverage`` runs the test plan of ``make test`` with
-Verilator coverage and reports line, branch and cover-point figures. CI runs both
-after the tests.
+concurrent assertion. ``make coverage`` reports the line, branch and cover-point
+coverage of the last ``make test``. CI runs both after the tests.
 
 Formal harness
 --------------
@@ -108,15 +107,22 @@ only by the Verilator runs, which issue about 30,000 requests, 10,000 snoops and
 Coverage
 --------
 
-``make coverage`` builds every bench of the test plan with ``--coverage-line`` and
-``--coverage-user``, runs each test with its own data file, merges them with
-``verilator_coverage`` and counts the lines and branches of the files under
-``rtl/``. The goal is 90% of each. Points are excluded by file and line in
-``dv/coverage_exclusions.txt``, each with its reason. The target prints the figures
-and fails below the goal.
+Every bench of ``make test`` is built with ``--coverage-line`` and
+``--coverage-user`` and with the cover points, and each test writes its own data file
+under ``build/test/coverage``. The testbench files are left out of the
+instrumentation. ``make coverage`` merges the data of the last ``make test`` with
+``verilator_coverage`` and counts the lines and branches of the files under ``rtl/``.
+If there is no data, or the last run covered only part of the plan or was built from
+other sources or flags, the test plan is run first. The goal is 90% of each. Points are
+excluded by file and line in ``dv/coverage_exclusions.txt``, each with its reason.
+
+The report gives the lines and branches hit and found for every file, then the totals
+as ``COVERAGE`` lines, every cover point as a ``COVER`` line with its count, and the
+tests that left no data. A test that fails or times out writes no data. The target
+fails below the goal in either figure or when a cover point is not hit.
 
 The test plan's cover points are SVA cover properties in
-``dv/cover/nhn_cover_points.sv``, bound to ``nhn_top`` in the coverage build only.
+``dv/cover/nhn_cover_points.sv``, bound to ``nhn_top`` in every top-level bench.
 
 .. list-table::
    :header-rows: 1

@@ -20,13 +20,20 @@ def load_exclusions(path):
                 first, last = lines.split("-")
             else:
                 first = last = lines
-            rules.append((pattern, int(first), int(last)))
+            rules.append((pattern, int(first), int(last), number))
     return rules
 
 
-def excluded(rules, name, line):
-    return any(fnmatch.fnmatch(name, pattern) and first <= line <= last
-               for pattern, first, last in rules)
+def excluded(rules, used, name, line):
+    for pattern, first, last, number in rules:
+        if fnmatch.fnmatch(name, pattern) and first <= line <= last:
+            used.add(number)
+            return True
+    return False
+
+
+def percent(hit, found):
+    return 100.0 * hit / found if found else 100.0
 
 
 def main():
@@ -57,7 +64,8 @@ def main():
                 branches[key] = max(branches.get(key, 0), hits)
 
     total = {"lines": [0, 0], "branches": [0, 0], "excluded": 0}
-    print(f"{'file':40} {'lines':>14} {'branches':>14}")
+    used = set()
+    print(f"{'file':44} {'lines':>22} {'branches':>22}")
     for name in sorted(files):
         if not name.startswith("rtl/"):
             continue
@@ -66,7 +74,7 @@ def main():
             hit = found = 0
             for key, count in files[name][kind].items():
                 line = key if kind == "lines" else key[0]
-                if excluded(rules, name, line):
+                if excluded(rules, used, name, line):
                     total["excluded"] += 1
                     continue
                 found += 1
@@ -74,16 +82,21 @@ def main():
             row[kind] = (hit, found)
             total[kind][0] += hit
             total[kind][1] += found
-        print(f"{name:40} {row['lines'][0]:6}/{row['lines'][1]:<7} "
-              f"{row['branches'][0]:6}/{row['branches'][1]:<7}")
+        cells = [f"{hit:6}/{found:<6} {percent(hit, found):6.1f}%"
+                 for hit, found in (row["lines"], row["branches"])]
+        print(f"{name:44} {cells[0]:>22} {cells[1]:>22}")
 
     failed = False
     for kind in ("lines", "branches"):
         hit, found = total[kind]
-        percent = 100.0 * hit / found if found else 0.0
-        print(f"COVERAGE {kind} {percent:.1f}% ({hit} of {found}), goal {goal:.0f}%")
-        failed |= percent < goal
+        figure = percent(hit, found) if found else 0.0
+        verdict = "met" if figure >= goal else "NOT MET"
+        print(f"COVERAGE {kind} {figure:.1f}% ({hit} of {found}), goal {goal:.0f}% {verdict}")
+        failed |= figure < goal
     print(f"COVERAGE excluded points {total['excluded']}")
+    for pattern, first, last, number in rules:
+        if number not in used:
+            print(f"COVERAGE exclusion on line {number} ({pattern} {first}-{last}) matches no point")
     return 1 if failed else 0
 
 

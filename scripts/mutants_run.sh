@@ -6,16 +6,8 @@ TABLE=dv/mutants.tsv
 JOBS=${JOBS:-2}
 MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-300}
 VERILATOR=${VERILATOR:-verilator}
-# Every mutant is compiled from its own tree with the flags of the baseline build, and
-# the C++ is kept in separate files so that ccache serves every file the fault does not touch.
-SIM_FLAGS="--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 1 \
---output-groups 0 --output-split 5000 --x-assign unique --x-initial unique \
--MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0"
-if command -v ccache >/dev/null; then
-  SIM_FLAGS="$SIM_FLAGS -MAKEFLAGS OBJCACHE=ccache"
-else
-  echo "note: ccache is not installed, so every mutant compiles its whole bench"
-fi
+VERILATOR_SIM_FLAGS=${VERILATOR_SIM_FLAGS:---binary --timing --assert -Wno-fatal -Wno-lint -Wno-style}
+EXTRA_FILES=${EXTRA_FILES:-}
 ci_only=0
 ids=()
 for arg in "$@"; do
@@ -34,11 +26,16 @@ case $BUILD_DIR in
   /*) work=$BUILD_DIR/mutants ;;
   *) work=$root/$BUILD_DIR/mutants ;;
 esac
-rm -rf "$work/baseline"
+tests=$BUILD_DIR/test
+rm -rf "$work"
 mkdir -p "$work"
-export CCACHE_DIR=${CCACHE_DIR:-$work/ccache}
-export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-1G}
-export CCACHE_BASEDIR=$work
+
+# Each mutant is built with the test step's flags, several mutants at a time with one
+# compile job each, so ccache serves every C++ file that the fault leaves unchanged.
+SIM_FLAGS="$VERILATOR_SIM_FLAGS -j 1"
+if ! grep -q 'OBJCACHE=ccache' <<<"$SIM_FLAGS"; then
+  echo "note: the benches are not built under ccache, so every mutant compiles its whole bench"
+fi
 
 # rows to run
 awk -F '\t' -v ci="$ci_only" 'NR > 1 && (ci == 0 || $6 == "yes")' "$TABLE" >"$work/rows.tsv"
@@ -52,15 +49,38 @@ if [[ ! -s $work/rows.tsv ]]; then
   exit 1
 fi
 
+# every catching test must have passed unmutated in the last make test, on this source
+if [[ ! -f $tests/source.sha ]] ||
+  [[ $(cat "$tests/source.sha") != "$(scripts/run_tests.sh --source-hash)" ]]; then
+  echo "FAIL mutants: no make test result for the current source and flags (run make test first)"
+  exit 1
+fi
+cut -f 9 "$work/rows.tsv" | sort -u >"$work/tests.txt"
+baseline_ok=1
+while read -r build name seed; do
+  if [[ $build == "-" || -z ${seed:-} ]]; then
+    echo "FAIL mutants: a selected row names no test"
+    baseline_ok=0
+    continue
+  fi
+  status=$tests/$build.${name//\//.}.$seed.log.status
+  result=$(awk '{print $4}' "$status" 2>/dev/null)
+  echo "baseline $build $name $seed: ${result:-not run by make test}"
+  [[ $result == pass ]] || baseline_ok=0
+done <"$work/tests.txt"
+if [[ $baseline_ok -ne 1 ]]; then
+  echo "FAIL mutants: a catching test did not pass on the unmutated design"
+  exit 1
+fi
+
 # build and run one test of one tree; prints pass, fail, timeout, crash or nobuild.
 # fail means the simulation reported the fault (the bench's FAILED line, an assertion, the
 # cycle watchdog or a settle loop that does not converge); a wall-clock time-out or a
 # crash without such a report is no kill.
 run_test() {
-  local tree=$1 build=$2 name=$3 seed=$4 out=$5 obj=${6:-$5/obj} bench top flist
+  local tree=$1 build=$2 name=$3 seed=$4 out=$5 bench top flist
   bench=${name%%/*}
   if [[ $bench == "$name" ]]; then
-    bench=tb
     top=nhn_tb_top
     flist=dv/tb/tb.f
   else
@@ -69,13 +89,14 @@ run_test() {
   fi
   mkdir -p "$out"
   # shellcheck disable=SC2086
-  if [[ ! -x $obj/sim ]] && ! (cd "$tree" && $VERILATOR $SIM_FLAGS -Mdir "$obj" -o sim \
-      -f "rtl/nhn_$build.f" -f "$flist" --top-module "$top") >"$out/compile.log" 2>&1; then
+  if ! (cd "$tree" && $VERILATOR $SIM_FLAGS -Mdir "$out/obj" -o sim \
+    -f "rtl/nhn_$build.f" -f "$flist" $EXTRA_FILES --top-module "$top") >"$out/compile.log" 2>&1; then
     echo nobuild
     return
   fi
-  (cd "$tree" && timeout "$MUTANT_TIMEOUT" "$obj/sim" +TEST="$name" +SEED="$seed" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 </dev/null) >"$out/run.log" 2>&1
+  (cd "$tree" && timeout "$MUTANT_TIMEOUT" "$out/obj/sim" +TEST="$name" +SEED="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+coverage+file+"$out/coverage.dat" \
+    </dev/null) >"$out/run.log" 2>&1
   local rc=$?
   if [[ $rc -eq 124 ]]; then
     echo timeout
@@ -88,31 +109,24 @@ run_test() {
   fi
 }
 
-copy_tree() {
-  local dest=$1
-  rm -rf "$dest"
-  mkdir -p "$dest"
-  cp -r "$root/rtl" "$root/dv" "$dest/"
-}
-
 mutate_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 tree result
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 tree result start=$SECONDS
   tree=$work/$id/tree
-  copy_tree "$tree"
+  mkdir -p "$tree"
+  cp -r "$root/rtl" "$root/dv" "$tree/"
   if ! python3 -c "$APPLY_PY" "$tree/$file" "$line" "$old" "$new"; then
     result=stale
   else
     read -r build name seed <<<"$test"
     result=$(run_test "$tree" "$build" "$name" "$seed" "$work/$id")
   fi
-  echo "$id $result"
+  echo "$id $result $((SECONDS - start))"
 
-  # a mutant's tree and objects take about 300 MB, so only its logs are kept
+  # a mutant's tree and objects take up to 300 MB, so only its logs are kept
   if [[ -f $work/$id/compile.log ]]; then
     tail -n 40 "$work/$id/compile.log" >"$work/$id/compile-tail.log"
-    rm -f "$work/$id/compile.log"
   fi
-  rm -rf "$tree" "$work/$id/obj"
+  rm -rf "$tree" "$work/$id/obj" "$work/$id/compile.log" "$work/$id/coverage.dat"
 }
 APPLY_PY='
 import sys
@@ -126,51 +140,35 @@ lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 '
 export APPLY_PY
-export -f run_test copy_tree mutate_one
-export work root VERILATOR SIM_FLAGS MUTANT_TIMEOUT
+export -f run_test mutate_one
+export work root VERILATOR SIM_FLAGS EXTRA_FILES MUTANT_TIMEOUT
 
-# every named test must pass on the unmutated tree first
-start=$SECONDS
-cut -f 9 "$work/rows.tsv" | sort -u >"$work/tests.txt"
-baseline_ok=1
-while read -r build name seed; do
-  if [[ $build == "-" || -z ${seed:-} ]]; then
-    echo "FAIL mutants: a selected row names no test"
-    baseline_ok=0
-    continue
-  fi
-  bench=${name%%/*}
-  [[ $bench == "$name" ]] && bench=tb
-  result=$(run_test "$root" "$build" "$name" "$seed" "$work/baseline/$build.${name//\//.}.$seed" \
-    "$work/baseline/$build.$bench.obj")
-  echo "baseline $build $name $seed: $result"
-  [[ $result == pass ]] || baseline_ok=0
-done <"$work/tests.txt"
-if [[ $baseline_ok -ne 1 ]]; then
-  echo "FAIL mutants: a catching test does not pass on the unmutated design"
-  exit 1
-fi
-
-rm -rf "$work"/baseline/*.obj
-echo "baselines built and run in $((SECONDS - start)) s"
 start=$SECONDS
 cut -f 1,2,3,7,8,9 "$work/rows.tsv" |
   while IFS=$'\t' read -r id file line old new test; do
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   done | xargs -0 -n 6 -P "$JOBS" bash -c 'mutate_one "$@"' _ >"$work/results.txt"
-
 echo "mutants built and run in $((SECONDS - start)) s"
+
+if grep -lqs 'No space left on device' "$work"/*/compile-tail.log "$work"/*/run.log; then
+  echo "FAIL mutants: the disk filled up while the mutants were built"
+fi
 
 killed=0
 survived=0
 waived=0
+stale=0
 while IFS=$'\t' read -r id file line unit kind ci old new test waiver; do
-  result=$(awk -v id="$id" '$1 == id {print $2}' "$work/results.txt")
+  read -r result seconds < <(awk -v id="$id" '$1 == id {print $2, $3}' "$work/results.txt")
   result=${result:-error}
   case $result in
     fail)
       killed=$((killed + 1))
-      echo "KILLED   $id $file:$line ($kind) by $test"
+      echo "KILLED   $id $file:$line ($kind) by $test in ${seconds} s"
+      ;;
+    stale)
+      stale=$((stale + 1))
+      echo "STALE    $id $file:$line no longer reads: $old"
       ;;
     *)
       if [[ $waiver != "-" && -n $waiver ]]; then
@@ -183,9 +181,9 @@ while IFS=$'\t' read -r id file line unit kind ci old new test waiver; do
       ;;
   esac
 done <"$work/rows.tsv"
-echo "mutants: $killed killed, $survived survived, $waived waived"
+echo "mutants: $killed killed, $survived survived, $waived waived, $stale stale"
 if [[ $waived -gt 2 ]]; then
   echo "FAIL mutants: more than two waivers"
   exit 1
 fi
-[[ $survived -eq 0 ]]
+[[ $survived -eq 0 && $stale -eq 0 ]]

@@ -11,12 +11,26 @@ UNIT_LIST=dv/unit/tests.list
 KNOWN=dv/known_issues.txt
 ONLY=${ONLY:-}
 SIM_PRUNE=${SIM_PRUNE:-no}
-# the coverage run adds its cover points and names one data file per test
 EXTRA_FILES=${EXTRA_FILES:-}
-COVERAGE_DIR=${COVERAGE_DIR:-}
+
+# what the benches are built from, so that later steps can tell whether these results are current
+source_hash() {
+  {
+    echo "$VERILATOR $VERILATOR_SIM_FLAGS $EXTRA_FILES"
+    find rtl dv/tb dv/unit dv/cover -type f | sort | xargs sha1sum
+  } | sha1sum | cut -d ' ' -f 1
+}
+if [[ ${1:-} == --source-hash ]]; then
+  source_hash
+  exit 0
+fi
 
 out=$BUILD_DIR/test
 mkdir -p "$out"
+rm -rf "$out/coverage"
+mkdir -p "$out/coverage"
+source_hash >"$out/source.sha"
+echo "${ONLY:-all}" >"$out/scope.txt"
 : >"$out/plan.txt"
 : >"$out/bins.txt"
 failed_setup=0
@@ -68,7 +82,7 @@ compile() {
     return 1
   fi
   # shellcheck disable=SC2086
-  if $VERILATOR $VERILATOR_SIM_FLAGS -Mdir "$dir/obj" -o sim \
+  if $VERILATOR $VERILATOR_SIM_FLAGS -j "$JOBS" -Mdir "$dir/obj" -o sim \
       -f "rtl/nhn_$build.f" -f "$flist" $EXTRA_FILES --top-module "$top" >"$dir/compile.log" 2>&1; then
     echo "built $build $bench"
     # the objects of a large bench take about 300 MB, and the tests need only the binary
@@ -82,7 +96,7 @@ compile() {
   fi
 }
 export -f compile
-export BUILD_DIR VERILATOR VERILATOR_SIM_FLAGS EXTRA_FILES COVERAGE_DIR SIM_PRUNE
+export BUILD_DIR JOBS VERILATOR VERILATOR_SIM_FLAGS EXTRA_FILES SIM_PRUNE
 xargs -P "$JOBS" -L 1 bash -c 'compile "$0" "$1"' <"$out/bins.txt"
 
 # run
@@ -96,12 +110,9 @@ run_one() {
     echo "$build $name $seed nobuild" >"$log.status"
     return 0
   fi
-  local coverage_args=()
-  if [[ -n $COVERAGE_DIR ]]; then
-    coverage_args=(+verilator+coverage+file+"$COVERAGE_DIR/$build.$tag.$seed.dat")
-  fi
-  timeout "$TEST_TIMEOUT" "$bin" +TEST="$name" +SEED="$seed" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 "${coverage_args[@]}" </dev/null >"$log" 2>&1
+  timeout "$TEST_TIMEOUT" "$bin" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 +verilator+coverage+file+"$BUILD_DIR/test/coverage/$build.$tag.$seed.dat" \
+    </dev/null >"$log" 2>&1
   local rc=$?
   if [[ $rc -eq 0 ]] && grep -q "^TEST $name PASSED" "$log"; then
     echo "$build $name $seed pass" >"$log.status"

@@ -94,15 +94,15 @@ All units of the requirements are built.
 | command | what it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the large, small and formal builds |
-| `make test` | unit and top-level tests of both builds, prints the measured targets |
+| `make test` | unit and top-level tests of both builds, prints the measured targets; every bench is built with line and branch coverage and the cover points, and each test writes its own coverage data |
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net |
-| `make coverage` | the test plan with Verilator line, branch and cover-point coverage, against a goal of 90% of the RTL's lines and branches (not part of CI) |
+| `make coverage` | merges the coverage data of the last full `make test` (running the test plan first if there is none for the current source), and reports the RTL's lines and branches per file against a goal of 90% and every cover point |
 | `make formal` | SymbiYosys bounded proofs on the formal build, and the same properties as concurrent assertions in a random Verilator run of the proof harness |
-| `make mutants` | the mutation table in dv/mutants.tsv; each mutant is built in its test's build only, under ccache when it is installed |
+| `make mutants` | the mutation table in dv/mutants.tsv; each mutant is applied to a copy, built in the bench of its catching test with the flags of `make test` under ccache, and run against that test; the catching tests must have passed in a `make test` of the current source |
 | `make model` | the rumur protocol and pipeline models (not part of CI) |
 | `make synth` | OpenROAD flow synthesis of both builds on ASAP7 (`SYNTH_BUILDS=small` for one), then area, macros, SF bits per tracked line counted from the netlist's macros, and setup timing at 450 MHz (not part of CI) |
 
-The test command is `make test`; `.ci/run` runs lint, elab, the CI mutants, test and formal.
+The test command is `make test`; `.ci/run` runs lint, elab, test, coverage, the CI mutants and formal, and prints the results of the test step last.
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, ccache (`.ci/run` installs it), rumur 2025.02 (`make model` only, `apt-get install rumur`), and the OpenROAD flow scripts for `make synth`.
 
 ## Measured results
