@@ -142,6 +142,56 @@ The test plan's cover points are SVA cover properties in
    * - ``c_disconnect_owed``
      - An agent disconnected while a snoop response from it is owed.
 
-The full coverage run was not completed for this landing, so no figure is given for
-the whole plan. The smoke and crossing tests of the small build alone reach 86.2% of
-lines and 80.9% of branches, with no exclusion, and hit none of the cover points.
+Coverage of the test plan
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The figures below come from a ``.ci/run`` on a fresh clone, with 257 of the 258 tests
+leaving data (``large retry_starve_prompt`` fails as a known issue) and no exclusion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Hit
+     - Found
+     - Figure
+   * - Lines of ``rtl/``
+     - 2,167
+     - 2,174
+     - 99.7%
+   * - Branches of ``rtl/``
+     - 1,872
+     - 1,882
+     - 99.5%
+
+The points missed are 2 lines and 1 branch in ``nhn_ingress``, 1 line and 4 branches
+in ``nhn_io_slots``, 3 lines and 3 branches in ``nhn_tracker_entry``, 1 line and 1
+branch in ``nhn_trackers`` and 1 branch in ``nhn_data_path``. Four cover points are
+hit: ``c_atomic_coarse`` (310 times), ``c_io_partial_owned`` (198),
+``c_victim_beside_live`` (17,136) and ``c_wb_crossing_snp_unique`` (111).
+``c_disconnect_owed`` is not hit, so ``make coverage`` fails.
+
+Cost of the instrumentation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The coverage instrumentation and the split C++ were measured on the small top-level
+bench, on a machine with a load of about 30 on 8 cores, so CPU time is given
+rather than wall-clock time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Small top-level bench
+     - Build, CPU
+     - Run of ``random``, ``tput_full_rand_c4`` and ``random_bp``, CPU
+   * - Unsplit, no coverage, all C++ at -O1
+     - 248 s
+     - 0.43 s, 0.69 s, 0.39 s
+   * - Split under an empty ccache, line and branch coverage and cover points,
+       run-once C++ at -O0
+     - 375 s
+     - 0.59 s, 1.49 s, 0.81 s
+
+Coverage builds with the run-once C++ at -O1 did not finish within 30 minutes under
+the same load (one such file of the large bench compiled for 24 minutes), so that code
+is compiled at -O0.

@@ -105,6 +105,28 @@ All units of the requirements are built.
 The test command is `make test`; `.ci/run` runs lint, elab, test, coverage, the CI mutants and formal, and prints the results of the test step last.
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, ccache (`.ci/run` installs it), rumur 2025.02 (`make model` only, `apt-get install rumur`), and the OpenROAD flow scripts for `make synth`.
 
+### Continuous integration
+
+`.ci/run` installs the host packages it uses and then runs `make lint`, `make elab`,
+`make test`, `make coverage`, the CI rows of `make mutants` and `make formal` with
+min(nproc, 4) jobs (`CI_JOBS` sets the count). The test step's results are printed
+last, and its summary line is the last line of the run.
+
+The benches are built once, by the test step. Their C++ is split into files of about
+5,000 statements and compiled under ccache, with line and branch coverage and the
+cover points compiled in. Each test writes its own coverage data, which the coverage
+step merges. The mutants step takes its baseline from the test step's results, so
+every catching test must have passed in a `make test` of the same sources and flags.
+Each mutant is then built from a copy of the tree in the bench of its catching test
+with the test step's flags, so ccache serves every C++ file that the fault leaves
+unchanged.
+
+Disk use is bounded as follows. The test step keeps only the binary of each bench,
+ccache lives in build/ccache and is limited to 1 GB (`CCACHE_MAXSIZE`), and a mutant's
+tree and objects are deleted as soon as its result is known, leaving its run log and
+the tail of its compile log. Each step prints its wall-clock time, its CPU time and
+the size of build/, and a step that fails on a full disk says so.
+
 ## Measured results
 
 Every figure in the first table below is printed by `make test` as a `TARGET` or `RESULT` line and was
@@ -257,11 +279,9 @@ Each line names what fails or is missing and why.
 - The SymbiYosys proof on the formal build is bounded to 14 cycles from reset, which
   ends before the first snoop. Snoops, retries and the completion and grant bounds
   are checked only by Verilator runs of the proof harness (doc/verification.rst).
-- Coverage is not part of CI and its figures for the whole test plan are not measured:
-  the coverage build of the large testbench did not finish within 40 minutes on a
-  loaded machine. Two small-build tests alone reach 86.2% of lines and 80.9% of
-  branches. Three cover points (c_atomic_coarse, c_io_partial_owned,
-  c_disconnect_owed) have no test that can reach them yet.
+- `make coverage` fails in CI because the cover point c_disconnect_owed is not hit.
+  The line and branch figures of the whole plan are met (99.7% and 99.5%,
+  doc/verification.rst).
 - Unconfirmed: in an uncommitted small-build experiment, a miss waiting in replay was
   not served within 400 cycles while another agent's CleanInvalid Comp waited for an
   RSP_OUT credit held back by that agent. It may be head-of-line blocking on one
