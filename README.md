@@ -127,6 +127,30 @@ tree and objects are deleted as soon as its result is known, leaving its run log
 the tail of its compile log. Each step prints its wall-clock time, its CPU time and
 the size of build/, and a step that fails on a full disk says so.
 
+The step times below were measured with
+`env -i PATH=$PATH HOME=$(mktemp -d) CI=true bash .ci/run` on a fresh clone, on an
+8-core machine shared with other synthesis and simulation runs (load average 13 to 37
+throughout), once with four jobs and once with `CI_JOBS=2`. Wall-clock times on that
+machine are three to four times what the CPU time would allow, so the CPU time of each
+step is given as well where it was recorded.
+
+| step | four jobs, wall-clock | two jobs, wall-clock | two jobs, CPU |
+|---|---|---|---|
+| lint | 130 s | 455 s | 60 s |
+| elab | 99 s | 243 s | 42 s |
+| test | 2,306 s | 2,442 s | 1,701 s |
+| coverage | 51 s | 19 s | 11 s |
+| mutants (40 rows) | 1,693 s | not finished | |
+| formal | 141 s | not reached | |
+| whole run | 4,421 s | | |
+
+The half-hour aim was not shown on this machine. The CPU time of the test step alone
+would take about 14 minutes on two idle cores. With four jobs, build/ peaked at about
+1.45 GB, while four mutants of the small bench were being compiled.
+Most mutants took 10 s to 200 s, but M21, M23 and M27 took 925 s to 1,154 s, almost
+all of it C++ compilation, because their fault moves the split points of the
+flattened RTL and most of its files then miss in ccache.
+
 ## Measured results
 
 Every figure in the first table below is printed by `make test` as a `TARGET` or `RESULT` line and was
@@ -290,12 +314,9 @@ Each line names what fails or is missing and why.
 - The DMA master's random tests accept either value of a line when an agent changed
   it after an I/O write to it was accepted, so a lost I/O write in that window is seen
   only by the directed tests. No test checks the mapping of AxQOS to request class.
-- `.ci/run` took 21 minutes on an 8-core machine with four jobs and a light load,
-  against an aim of ten: lint 61 s, elab 41 s, mutants 811 s (363 s of it building and
-  running the baseline benches, then 40 mutants, most in the small build under
-  ccache), formal 100 s and test 262 s. The mutants' baseline builds repeat the test
-  step's builds. Coverage, which CI still has to add, would need another instrumented
-  build of every bench.
+- `.ci/run` is not shown to fit its half hour (see Continuous integration). The test
+  step takes about 1,700 s of CPU, and a few mutants recompile most of the flattened
+  RTL.
 - The protocol model is cut down to finish within five minutes. Requests on both
   lines, and three requests outstanding, did not finish in that time, so no request
   on one line meets an eviction or a request on the other and no three-party race is
