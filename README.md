@@ -131,8 +131,8 @@ The step times below were measured with
 `env -i PATH=$PATH HOME=$(mktemp -d) CI=true bash .ci/run` on a fresh clone, on an
 8-core machine shared with other synthesis and simulation runs (load average 13 to 37
 throughout), once with four jobs and once with `CI_JOBS=2`. Wall-clock times on that
-machine are three to four times what the CPU time would allow, so the CPU time of each
-step is given as well where it was recorded.
+machine are several times what the CPU time would take on idle cores, so the CPU time
+of each step is given where it was recorded.
 
 | step | four jobs, wall-clock | two jobs, wall-clock | two jobs, CPU |
 |---|---|---|---|
@@ -146,10 +146,10 @@ step is given as well where it was recorded.
 
 The half-hour aim was not shown on this machine. The CPU time of the test step alone
 would take about 14 minutes on two idle cores. With four jobs, build/ peaked at about
-1.45 GB, while four mutants of the small bench were being compiled.
+1.45 GB (du every 20 s) while four mutants of the small bench were being compiled.
 Most mutants took 10 s to 200 s, but M21, M23 and M27 took 925 s to 1,154 s, almost
-all of it C++ compilation, because their fault moves the split points of the
-flattened RTL and most of its files then miss in ccache.
+all of it C++ compilation, so most of their bench's C++ missed in ccache. Why these
+faults change so many of the generated files was not examined.
 
 ## Measured results
 
