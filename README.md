@@ -140,7 +140,7 @@ of each step is given where it was recorded.
 | elab | 99 s | 243 s | 42 s |
 | test | 2,306 s | 2,442 s | 1,701 s |
 | coverage | 51 s | 19 s | 11 s |
-| mutants (40 rows) | 1,693 s | not finished | |
+| mutants (40 rows) | 1,693 s | 1,101 s | 1,785 s |
 | formal | 141 s | not reached | |
 | whole run | 4,421 s | | |
 
