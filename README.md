@@ -141,8 +141,8 @@ of each step is given where it was recorded.
 | test | 2,306 s | 2,442 s | 1,701 s |
 | coverage | 51 s | 19 s | 11 s |
 | mutants (40 rows) | 1,693 s | 1,101 s | 1,785 s |
-| formal | 141 s | not reached | |
-| whole run | 4,421 s | | |
+| formal | 141 s | 98 s | 186 s |
+| whole run | 4,421 s | 4,360 s | |
 
 The half-hour aim was not shown on this machine. The CPU time of the test step alone
 would take about 14 minutes on two idle cores. With four jobs, build/ peaked at about
