@@ -6,9 +6,8 @@ checked by SymbiYosys through a harness, ``formal/nhn_formal_tb.sv``, that place
 ``nhn_top`` between two model agents and a model memory. ``make formal`` runs the
 proof tasks of ``formal/nhn_formal.sby`` and then runs the same harness in Verilator
 with its choices drawn at random, where every property is checked again as a
-concurrent assertion. ``make coverage`` runs the test plan of ``make test`` with
-Verilator coverage and reports line, branch and cover-point figures. CI runs both
-after the tests.
+concurrent assertion. ``make coverage`` reports the line, branch and cover-point
+coverage of the last ``make test``. CI runs both after the tests.
 
 Formal harness
 --------------
@@ -108,15 +107,22 @@ only by the Verilator runs, which issue about 30,000 requests, 10,000 snoops and
 Coverage
 --------
 
-``make coverage`` builds every bench of the test plan with ``--coverage-line`` and
-``--coverage-user``, runs each test with its own data file, merges them with
-``verilator_coverage`` and counts the lines and branches of the files under
-``rtl/``. The goal is 90% of each. Points are excluded by file and line in
-``dv/coverage_exclusions.txt``, each with its reason. The target prints the figures
-and fails below the goal.
+Every bench of ``make test`` is built with ``--coverage-line`` and
+``--coverage-user`` and with the cover points, and each test writes its own data file
+under ``build/test/coverage``. The testbench files are left out of the
+instrumentation. ``make coverage`` merges the data of the last ``make test`` with
+``verilator_coverage`` and counts the lines and branches of the files under ``rtl/``.
+If there is no data, or the last run covered only part of the plan or was built from
+other sources or flags, the test plan is run first. The goal is 90% of each. Points are
+excluded by file and line in ``dv/coverage_exclusions.txt``, each with its reason.
+
+The report gives the lines and branches hit and found for every file, then the totals
+as ``COVERAGE`` lines, every cover point as a ``COVER`` line with its count, and the
+tests that left no data. A test that fails or times out writes no data. The target
+fails below the goal in either figure or when a cover point is not hit.
 
 The test plan's cover points are SVA cover properties in
-``dv/cover/nhn_cover_points.sv``, bound to ``nhn_top`` in the coverage build only.
+``dv/cover/nhn_cover_points.sv``, bound to ``nhn_top`` in every top-level bench.
 
 .. list-table::
    :header-rows: 1
@@ -136,6 +142,56 @@ The test plan's cover points are SVA cover properties in
    * - ``c_disconnect_owed``
      - An agent disconnected while a snoop response from it is owed.
 
-The full coverage run was not completed for this landing, so no figure is given for
-the whole plan. The smoke and crossing tests of the small build alone reach 86.2% of
-lines and 80.9% of branches, with no exclusion, and hit none of the cover points.
+Coverage of the test plan
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The figures below come from a ``.ci/run`` on a fresh clone, with 257 of the 258 tests
+leaving data (``large retry_starve_prompt`` fails as a known issue) and no exclusion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Hit
+     - Found
+     - Figure
+   * - Lines of ``rtl/``
+     - 2,167
+     - 2,174
+     - 99.7%
+   * - Branches of ``rtl/``
+     - 1,872
+     - 1,882
+     - 99.5%
+
+The points missed are 2 lines and 1 branch in ``nhn_ingress``, 1 line and 4 branches
+in ``nhn_io_slots``, 3 lines and 3 branches in ``nhn_tracker_entry``, 1 line and 1
+branch in ``nhn_trackers`` and 1 branch in ``nhn_data_path``. Four cover points are
+hit: ``c_atomic_coarse`` (310 times), ``c_io_partial_owned`` (198),
+``c_victim_beside_live`` (17,136) and ``c_wb_crossing_snp_unique`` (111).
+``c_disconnect_owed`` is not hit, so ``make coverage`` fails.
+
+Cost of the instrumentation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The coverage instrumentation and the split C++ were measured on the small top-level
+bench, on a machine with a load of about 30 on 8 cores, so CPU time is given
+rather than wall-clock time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Small top-level bench
+     - Build, CPU
+     - Run of ``random``, ``tput_full_rand_c4`` and ``random_bp``, CPU
+   * - Unsplit, no coverage, all C++ at -O1
+     - 248 s
+     - 0.43 s, 0.69 s, 0.39 s
+   * - Split under an empty ccache, line and branch coverage and cover points,
+       run-once C++ at -O0
+     - 375 s
+     - 0.59 s, 1.49 s, 0.81 s
+
+Coverage builds with the run-once C++ at -O1 did not finish within 30 minutes under
+the same load (one such file of the large bench compiled for 24 minutes), so that code
+is compiled at -O0.

@@ -94,16 +94,62 @@ All units of the requirements are built.
 | command | what it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the large, small and formal builds |
-| `make test` | unit and top-level tests of both builds, prints the measured targets |
+| `make test` | unit and top-level tests of both builds, prints the measured targets; every bench is built with line and branch coverage and the cover points, and each test writes its own coverage data |
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net |
-| `make coverage` | the test plan with Verilator line, branch and cover-point coverage, against a goal of 90% of the RTL's lines and branches (not part of CI) |
+| `make coverage` | merges the coverage data of the last full `make test` (running the test plan first if there is none for the current source), and reports the RTL's lines and branches per file against a goal of 90% and every cover point |
 | `make formal` | SymbiYosys bounded proofs on the formal build, and the same properties as concurrent assertions in a random Verilator run of the proof harness |
-| `make mutants` | the mutation table in dv/mutants.tsv; each mutant is built in its test's build only, under ccache when it is installed |
+| `make mutants` | the mutation table in dv/mutants.tsv; each mutant is applied to a copy, built in the bench of its catching test with the flags of `make test` under ccache, and run against that test; the catching tests must have passed in a `make test` of the current source |
 | `make model` | the rumur protocol and pipeline models (not part of CI) |
 | `make synth` | OpenROAD flow synthesis of both builds on ASAP7 (`SYNTH_BUILDS=small` for one), then area, macros, SF bits per tracked line counted from the netlist's macros, and setup timing at 450 MHz (not part of CI) |
 
-The test command is `make test`; `.ci/run` runs lint, elab, the CI mutants, test and formal.
+The test command is `make test`; `.ci/run` runs lint, elab, test, coverage, the CI mutants and formal, and prints the results of the test step last.
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, ccache (`.ci/run` installs it), rumur 2025.02 (`make model` only, `apt-get install rumur`), and the OpenROAD flow scripts for `make synth`.
+
+### Continuous integration
+
+`.ci/run` installs the host packages it uses and then runs `make lint`, `make elab`,
+`make test`, `make coverage`, the CI rows of `make mutants` and `make formal` with
+min(nproc, 4) jobs (`CI_JOBS` sets the count). The test step's results are printed
+last, and its summary line is the last line of the run.
+
+The benches are built once, by the test step. Their C++ is split into files of about
+5,000 statements and compiled under ccache, with line and branch coverage and the
+cover points compiled in. Each test writes its own coverage data, which the coverage
+step merges. The mutants step takes its baseline from the test step's results, so
+every catching test must have passed in a `make test` of the same sources and flags.
+Each mutant is then built from a copy of the tree in the bench of its catching test
+with the test step's flags, so ccache serves every C++ file that the fault leaves
+unchanged.
+
+Disk use is bounded as follows. The test step keeps only the binary of each bench,
+ccache lives in build/ccache and is limited to 1 GB (`CCACHE_MAXSIZE`), and a mutant's
+tree and objects are deleted as soon as its result is known, leaving its run log and
+the tail of its compile log. Each step prints its wall-clock time, its CPU time and
+the size of build/, and a step that fails on a full disk says so.
+
+The step times below were measured with
+`env -i PATH=$PATH HOME=$(mktemp -d) CI=true bash .ci/run` on a fresh clone, on an
+8-core machine shared with other synthesis and simulation runs (load average 13 to 37
+throughout), once with four jobs and once with `CI_JOBS=2`. Wall-clock times on that
+machine are several times what the CPU time would take on idle cores, so the CPU time
+of each step is given where it was recorded.
+
+| step | four jobs, wall-clock | two jobs, wall-clock | two jobs, CPU |
+|---|---|---|---|
+| lint | 130 s | 455 s | 60 s |
+| elab | 99 s | 243 s | 42 s |
+| test | 2,306 s | 2,442 s | 1,701 s |
+| coverage | 51 s | 19 s | 11 s |
+| mutants (40 rows) | 1,693 s | 1,101 s | 1,785 s |
+| formal | 141 s | 98 s | 186 s |
+| whole run | 4,421 s | 4,360 s | |
+
+The half-hour aim was not shown on this machine. The CPU time of the test step alone
+would take about 14 minutes on two idle cores. With four jobs, build/ peaked at about
+1.45 GB (du every 20 s) while four mutants of the small bench were being compiled.
+Most mutants took 10 s to 200 s, but M21, M23 and M27 took 925 s to 1,154 s, almost
+all of it C++ compilation, so most of their bench's C++ missed in ccache. Why these
+faults change so many of the generated files was not examined.
 
 ## Measured results
 
@@ -304,6 +350,20 @@ Each line names what fails or is missing and why.
   ccache), formal 100 s and test 262 s. The mutants' baseline builds repeat the test
   step's builds. Coverage, which CI still has to add, would need another instrumented
   build of every bench.
+- `make coverage` fails in CI because the cover point c_disconnect_owed is not hit.
+  The line and branch figures of the whole plan are met (99.7% and 99.5%,
+  doc/verification.rst).
+- Unconfirmed: in an uncommitted small-build experiment, a miss waiting in replay was
+  not served within 400 cycles while another agent's CleanInvalid Comp waited for an
+  RSP_OUT credit held back by that agent. It may be head-of-line blocking on one
+  agent's RSP_OUT credit or a fault of the experiment; no committed test shows it.
+- The gate-level check and `make pnr` (the layout) are not written or run yet.
+- The DMA master's random tests accept either value of a line when an agent changed
+  it after an I/O write to it was accepted, so a lost I/O write in that window is seen
+  only by the directed tests. No test checks the mapping of AxQOS to request class.
+- `.ci/run` is not shown to fit its half hour (see Continuous integration). The test
+  step takes about 1,700 s of CPU, and a few mutants recompile most of the flattened
+  RTL.
 - The protocol model is cut down to finish within five minutes. Requests on both
   lines, and three requests outstanding, did not finish in that time, so no request
   on one line meets an eviction or a request on the other and no three-party race is
