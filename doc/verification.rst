@@ -125,16 +125,19 @@ The test plan's cover points are SVA cover properties in
    * - Cover point
      - Event
    * - ``c_wb_crossing_snp_unique``
-     - A SnpUnique to an agent for the line of its WriteBackFull before its
-       CompDBIDResp.
+     - A SnpUnique sent to an agent for the line of its WriteBackFull after the
+       request and before its CompDBIDResp.
    * - ``c_victim_beside_live``
      - An eviction taken while another way of its set is held by a live tracker.
    * - ``c_atomic_coarse``
-     - An atomic that snoops more than one holder under a pair vector.
+     - Dirty snoop data returned to an atomic that snooped more than one holder
+       under a pair vector.
    * - ``c_io_partial_owned``
-     - An I/O partial write that snoops a holder.
+     - Dirty snoop data returned to an I/O partial write, which merges into it.
    * - ``c_disconnect_owed``
-     - An agent disconnected while a snoop response from it is owed.
+     - A disconnect requested while a snoop response from the agent is owed.
+   * - ``c_disconnect_masked_owed``
+     - An agent removed from new snoops while a snoop response from it is owed.
 
 The full coverage run was not completed for this landing, so no figure is given for
 the whole plan. The smoke and crossing tests of the small build alone reach 86.2% of

@@ -8,6 +8,8 @@ module nhn_cover_points
     input logic                          rst_ni,
     input agent_mask_t                   req_valid_i,
     input req_flit_t   [  NumAgents-1:0] req_flit_i,
+    input agent_mask_t                   dati_valid_i,
+    input dati_flit_t  [  NumAgents-1:0] dati_flit_i,
     input agent_mask_t                   snp_valid_o,
     input snp_flit_t   [  NumAgents-1:0] snp_flit_o,
     input agent_mask_t                   rspo_valid_o,
@@ -19,6 +21,8 @@ module nhn_cover_points
     input trk_mask_t                     trk_way_valid,
     input way_t        [NumTrackers-1:0] trk_way,
     input agent_mask_t                   port_connected,
+    input agent_mask_t                   req_open,
+    input agent_mask_t                   snoop_connected,
     input agent_mask_t                   snp_owed
 );
 
@@ -73,33 +77,66 @@ module nhn_cover_points
     end
   end
 
-  // an atomic that invalidates more than one holder, one of them dirty under a pair vector
-  logic atomic_coarse;
+  // trackers executing an atomic under a pair vector with several holders, or an I/O partial
+  // write with holders, until the tracker is taken again
+  trk_mask_t atomic_coarse_q;
+  trk_mask_t io_partial_q;
+  logic      atomic_coarse_start;
+  logic      io_partial_start;
 
-  assign atomic_coarse = act_valid && (act.act == ACT_EXECUTE) && is_atomic(
+  assign atomic_coarse_start = act_valid && (act.act == ACT_EXECUTE) && act.has_trk && is_atomic(
       act.req.opcode
   ) && act.snp_valid && ($countones(
       act.snp_targets
   ) > 1) && SfPairVector;
-
-  // an I/O partial write that snoops an owner
-  logic io_partial_owned;
-
-  assign io_partial_owned = act_valid && (act.act == ACT_EXECUTE) &&
+  assign io_partial_start = act_valid && (act.act == ACT_EXECUTE) && act.has_trk &&
       (act.req.opcode == REQ_IO_WRITE_PARTIAL) && act.snp_valid;
-
-  // a disconnect while snoops to the agent are outstanding
-  logic disconnect_owed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      disconnect_owed <= 1'b0;
-    end else begin
-      disconnect_owed <= 1'b0;
-      for (int a = 0; a < NumAgents; a++) begin
-        if (!port_connected[a] && snp_owed[a]) begin
-          disconnect_owed <= 1'b1;
-        end
+      atomic_coarse_q <= '0;
+      io_partial_q    <= '0;
+    end else if (act_valid) begin
+      if (act.has_trk) begin
+        atomic_coarse_q[act.trk] <= atomic_coarse_start;
+        io_partial_q[act.trk]    <= io_partial_start;
+      end
+      if (act.evict_valid) begin
+        atomic_coarse_q[act.evict_trk] <= 1'b0;
+        io_partial_q[act.evict_trk]    <= 1'b0;
+      end
+    end
+  end
+
+  // dirty snoop data reaching one of them
+  logic atomic_coarse;
+  logic io_partial_owned;
+
+  always_comb begin
+    atomic_coarse = 1'b0;
+    io_partial_owned = 1'b0;
+    for (int a = 0; a < NumAgents; a++) begin
+      if (dati_valid_i[a] && (dati_flit_i[a].opcode == DATI_SNP_DATA) && dati_flit_i[a].dirty) begin
+        if (atomic_coarse_q[dati_flit_i[a].trk]) atomic_coarse = 1'b1;
+        if (io_partial_q[dati_flit_i[a].trk]) io_partial_owned = 1'b1;
+      end
+    end
+  end
+
+  // a disconnect requested while snoops to the agent are outstanding, and the agent removed
+  // from new snoops while one is still unanswered
+  logic disconnect_owed;
+  logic disconnect_masked_owed;
+
+  always_comb begin
+    disconnect_owed = 1'b0;
+    disconnect_masked_owed = 1'b0;
+    for (int a = 0; a < NumAgents; a++) begin
+      if (port_connected[a] && !req_open[a] && snp_owed[a]) begin
+        disconnect_owed = 1'b1;
+      end
+      if (port_connected[a] && !snoop_connected[a] && snp_owed[a]) begin
+        disconnect_masked_owed = 1'b1;
       end
     end
   end
@@ -109,6 +146,7 @@ module nhn_cover_points
   `NHN_COVER(c_atomic_coarse, atomic_coarse)
   `NHN_COVER(c_io_partial_owned, io_partial_owned)
   `NHN_COVER(c_disconnect_owed, disconnect_owed)
+  `NHN_COVER(c_disconnect_masked_owed, disconnect_masked_owed)
 
 endmodule
 

@@ -257,6 +257,7 @@ package nhn_tb_test_pkg;
       if (name == "wb_stream") return 60000;
       if (name == "m2_last_tracker_p0_p3") return 150000;
       if (is_ctl_test(name)) return ctl_cycle_limit(name);
+      if (is_cover_test(name)) return 250000;
       return 40000;
     endfunction
 
@@ -2293,6 +2294,7 @@ package nhn_tb_test_pkg;
     `include "nhn_tb_atomic_tests.svh"
     `include "nhn_tb_retry_tests.svh"
     `include "nhn_tb_ctl_tests.svh"
+    `include "nhn_tb_cover_tests.svh"
 
     // every atomic on an uncached, dirty, shared and clean line, each result read back
     task test_atomic_ops();
@@ -2507,6 +2509,7 @@ package nhn_tb_test_pkg;
         default: begin
           run_atomic_test(name, found);
           if (!found) run_retry_test(name, found);
+          if (!found) run_cover_test(name, found);
           if (found) return;
           if (name.len() > 5 && name.substr(0, 4) == "tput_") test_tput(name);
           else if (is_ctl_test(name)) run_ctl_test(name);
