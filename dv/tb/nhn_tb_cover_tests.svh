@@ -99,7 +99,7 @@ task test_connect_snoop_in_sweep();
   wait_disconnected(mask(leaving), waited);
   $display(
       "RESULT disconnect with %0d snoops held through the sweep ended %0d cycles after the release",
-      held, waited);
+      held, now - released);
   apb_expect(RegHomeStatus, 32'h1, '1, "HOME_STATUS after the disconnect");
   foreach (lines[k]) begin
     expect_state(third, lines[k], CS_I, "sharer after the ReadUnique");
@@ -213,3 +213,4 @@ task test_err_dat_opcode();
   finish_traffic();
   expect_no_report("traffic after undefined DAT_IN opcodes");
 endtask
+
