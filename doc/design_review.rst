@@ -154,8 +154,10 @@ the model results document.
      - The agent leaves the snoop target sets and its pending snoops drain before
        its credits are cleared.
      - ``large/ctrl/connect``, ``small/ctrl/connect`` (ports stay open while a snoop is
-       owed or a transaction live at the mask is unfinished), and ``large/connect_mission``,
-       ``small/connect_mission`` (a snoop left unanswered during the disconnect)
+       owed or a transaction live at the mask is unfinished), ``large/connect_mission``,
+       ``small/connect_mission`` (a snoop left unanswered during the disconnect), and
+       ``large/connect_snoop_in_sweep``, ``small/connect_snoop_in_sweep`` (snoops taken
+       during the sweep and held past it)
    * - S5
      - Two same-ID I/O writes to one line are reordered by a retry or by class
        selection, and the older data wins.

@@ -139,6 +139,39 @@ The test plan's cover points are SVA cover properties in
    * - ``c_disconnect_masked_owed``
      - An agent removed from new snoops while a snoop response from it is owed.
 
-The full coverage run was not completed for this landing, so no figure is given for
-the whole plan. The smoke and crossing tests of the small build alone reach 86.2% of
-lines and 80.9% of branches, with no exclusion, and hit none of the cover points.
+Results
+~~~~~~~
+
+The coverage build of the large testbench did not finish within 90 minutes on a
+loaded machine, so the figures below leave out the large top-level tests. They merge
+every test of the small build, the unit benches of both builds, and the tests added
+for the cover points, all run with the flags of ``make coverage`` on the same RTL.
+Exclusions and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 points).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Hit
+     - Found
+     - Figure
+     - Goal
+   * - Lines
+     - 2160
+     - 2163
+     - 99.9%
+     - 90%
+   * - Branches
+     - 1821
+     - 1826
+     - 99.7%
+     - 90%
+
+The points not hit are the sweep of a pair-vector entry whose pairs have all left,
+the sweep of a pointer entry that loses its second pointer, a granted Evict that is
+bounced again, and the pointer-mode victim and owner-snoop arms of the SF decision,
+which only the large testbench reaches. Every cover point is hit except ``c_atomic_coarse``, which needs
+the pair vector of the large build and so was not measured. The I/O slot reservation
+is counted by the cover points ``c_io_reserve_*`` in ``dv/cover/nhn_cover_io_slots.sv``,
+because the line counters of the arms of ``slot_reserve`` that end in a return never
+count.

@@ -20,7 +20,7 @@ command -v "$VERILATOR_COVERAGE" >/dev/null || {
 rm -rf "$out/data"
 mkdir -p "$out/data"
 status=0
-BUILD_DIR=$out COVERAGE_DIR=$out/data EXTRA_FILES="dv/cover/coverage.vlt dv/cover/nhn_cover_points.sv" \
+BUILD_DIR=$out COVERAGE_DIR=$out/data EXTRA_FILES="dv/cover/coverage.vlt $(echo dv/cover/*.sv)" \
   VERILATOR_SIM_FLAGS="$VERILATOR_SIM_FLAGS --coverage-line --coverage-user" \
   scripts/run_tests.sh >"$out/tests.log" 2>&1 || status=1
 tail -n 1 "$out/tests.log"
