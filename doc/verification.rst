@@ -142,11 +142,12 @@ The test plan's cover points are SVA cover properties in
 Results
 ~~~~~~~
 
-The coverage build of the large testbench did not finish within 90 minutes on a
-loaded machine, so the figures below leave out the large top-level tests. They merge
-every test of the small build, the unit benches of both builds, and the tests added
-for the cover points, all run with the flags of ``make coverage`` on the same RTL.
-Exclusions and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 points).
+The figures below merge every test of the plan in both builds, the unit benches of
+both builds and the I/O port unit benches with the slot cover points, all run with
+the flags of ``make coverage`` on the same RTL. The coverage benches are built with
+``--output-split-cfuncs 1000`` and ``OPT_SLOW=-O0``, because without them the coverage
+registration function of the large testbench alone did not compile within 90 minutes. Exclusions
+and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 points).
 
 .. list-table::
    :header-rows: 1
@@ -157,21 +158,17 @@ Exclusions and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 po
      - Figure
      - Goal
    * - Lines
-     - 2160
      - 2163
-     - 99.9%
+     - 2163
+     - 100.0%
      - 90%
    * - Branches
-     - 1821
-     - 1826
-     - 99.7%
+     - 1868
+     - 1869
+     - 99.9%
      - 90%
 
-The points not hit are the sweep of a pair-vector entry whose pairs have all left,
-the sweep of a pointer entry that loses its second pointer, a granted Evict that is
-bounced again, and the pointer-mode victim and owner-snoop arms of the SF decision,
-which only the large testbench reaches. Every cover point is hit except ``c_atomic_coarse``, which needs
-the pair vector of the large build and so was not measured. The I/O slot reservation
-is counted by the cover points ``c_io_reserve_*`` in ``dv/cover/nhn_cover_io_slots.sv``,
-because the line counters of the arms of ``slot_reserve`` that end in a return never
-count.
+The branch not hit is a granted Evict that is bounced again. Every cover point is
+hit. The I/O slot reservation is counted by the cover points ``c_io_reserve_*`` in
+``dv/cover/nhn_cover_io_slots.sv``, because the line counters of the arms of
+``slot_reserve`` that end in a return never count.

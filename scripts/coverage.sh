@@ -21,7 +21,7 @@ rm -rf "$out/data"
 mkdir -p "$out/data"
 status=0
 BUILD_DIR=$out COVERAGE_DIR=$out/data EXTRA_FILES="dv/cover/coverage.vlt $(echo dv/cover/*.sv)" \
-  VERILATOR_SIM_FLAGS="$VERILATOR_SIM_FLAGS --coverage-line --coverage-user" \
+  VERILATOR_SIM_FLAGS="$VERILATOR_SIM_FLAGS --coverage-line --coverage-user --output-split-cfuncs 1000 -MAKEFLAGS OPT_SLOW=-O0" \
   scripts/run_tests.sh >"$out/tests.log" 2>&1 || status=1
 tail -n 1 "$out/tests.log"
 if [[ $status -ne 0 ]]; then

@@ -62,8 +62,9 @@ task test_connect_snoop_in_sweep();
     waited++;
   end while (!home[HomeSweepBit] && waited < 2000);
   if (!home[HomeSweepBit]) fail("case not reached: no sweep seen after the disconnect");
-  foreach (lines[k]) probes.push_back(issue(prober, REQ_READ_UNIQUE, lines[k]));
+  // the pair-vector probe goes first, so that its snoop takes one of the agent's SNP credits
   if (SfPairVector) probes.push_back(issue(prober, REQ_READ_UNIQUE, pair_lines[0]));
+  foreach (lines[k]) probes.push_back(issue(prober, REQ_READ_UNIQUE, lines[k]));
   wait_cycles(200);
   held = env.agents[leaving].snp_q.size();
   if (held == 0) fail("case not reached: no snoop reached the leaving agent during its sweep");

@@ -257,12 +257,11 @@ Each line names what fails or is missing and why.
 - The SymbiYosys proof on the formal build is bounded to 14 cycles from reset, which
   ends before the first snoop. Snoops, retries and the completion and grant bounds
   are checked only by Verilator runs of the proof harness (doc/verification.rst).
-- Coverage is not part of CI. The coverage build of the large testbench did not
-  finish within 90 minutes on a loaded machine, so the measured 99.9% of lines and
-  99.7% of branches (goal 90%) leave out the large top-level tests, and the cover
-  point c_atomic_coarse, which needs the large build's pair vector, was not measured.
-  Every other cover point is hit. No test yet sweeps a pair-vector entry whose pairs
-  have all left, or bounces a granted Evict a second time (doc/verification.rst).
+- Coverage is not part of CI. Measured over the whole plan of both builds, it reaches
+  100.0% of lines and 99.9% of branches (goal 90%) and hits every cover point. The
+  coverage benches are built with `--output-split-cfuncs 1000` and `OPT_SLOW=-O0`,
+  without which the large testbench did not compile within 90 minutes. No test
+  bounces a granted Evict a second time (doc/verification.rst).
 - Unconfirmed: in an uncommitted small-build experiment, a miss waiting in replay was
   not served within 400 cycles while another agent's CleanInvalid Comp waited for an
   RSP_OUT credit held back by that agent. It may be head-of-line blocking on one
