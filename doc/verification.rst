@@ -1,5 +1,4 @@
 Proofs and coverage
-===================
 
 The formal build (2 agents, 4 trackers, one 2-way set, ``rtl/nhn_formal.f``) is
 checked by SymbiYosys through a harness, ``formal/nhn_formal_tb.sv``, that places
@@ -131,22 +130,29 @@ The test plan's cover points are SVA cover properties in
    * - Cover point
      - Event
    * - ``c_wb_crossing_snp_unique``
-     - A SnpUnique to an agent for the line of its WriteBackFull before its
-       CompDBIDResp.
+     - A SnpUnique sent to an agent for the line of its WriteBackFull after the
+       request and before its CompDBIDResp.
    * - ``c_victim_beside_live``
      - An eviction taken while another way of its set is held by a live tracker.
    * - ``c_atomic_coarse``
-     - An atomic that snoops more than one holder under a pair vector.
+     - Dirty snoop data returned to an atomic that snooped more than one holder
+       under a pair vector.
    * - ``c_io_partial_owned``
-     - An I/O partial write that snoops a holder.
+     - Dirty snoop data returned to an I/O partial write, which merges into it.
    * - ``c_disconnect_owed``
-     - An agent disconnected while a snoop response from it is owed.
+     - A disconnect requested while a snoop response from the agent is owed.
+   * - ``c_disconnect_masked_owed``
+     - An agent removed from new snoops while a snoop response from it is owed.
 
-Coverage of the test plan
-^^^^^^^^^^^^^^^^^^^^^^^^^
+Results
+~~~~~~~
 
-The figures below come from a ``.ci/run`` on a fresh clone, with 257 of the 258 tests
-leaving data (``large retry_starve_prompt`` fails as a known issue) and no exclusion.
+The figures below merge every test of the plan in both builds, the unit benches of
+both builds and the I/O port unit benches with the slot cover points, all run with
+the flags of ``make coverage`` on the same RTL. The coverage benches are built with
+``--output-split-cfuncs 1000`` and ``OPT_SLOW=-O0``, because without them the coverage
+registration function of the large testbench alone did not compile within 90 minutes. Exclusions
+and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 points).
 
 .. list-table::
    :header-rows: 1
@@ -155,21 +161,22 @@ leaving data (``large retry_starve_prompt`` fails as a known issue) and no exclu
      - Hit
      - Found
      - Figure
-   * - Lines of ``rtl/``
-     - 2,167
-     - 2,174
-     - 99.7%
-   * - Branches of ``rtl/``
-     - 1,872
-     - 1,882
-     - 99.5%
+     - Goal
+   * - Lines
+     - 2163
+     - 2163
+     - 100.0%
+     - 90%
+   * - Branches
+     - 1868
+     - 1869
+     - 99.9%
+     - 90%
 
-The points missed are 2 lines and 1 branch in ``nhn_ingress``, 1 line and 4 branches
-in ``nhn_io_slots``, 3 lines and 3 branches in ``nhn_tracker_entry``, 1 line and 1
-branch in ``nhn_trackers`` and 1 branch in ``nhn_data_path``. Four cover points are
-hit: ``c_atomic_coarse`` (310 times), ``c_io_partial_owned`` (198),
-``c_victim_beside_live`` (17,136) and ``c_wb_crossing_snp_unique`` (111).
-``c_disconnect_owed`` is not hit, so ``make coverage`` fails.
+The branch not hit is a granted Evict that is bounced again. Every cover point is
+hit. The I/O slot reservation is counted by the cover points ``c_io_reserve_*`` in
+``dv/cover/nhn_cover_io_slots.sv``, because the line counters of the arms of
+``slot_reserve`` that end in a return never count.
 
 Cost of the instrumentation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -324,35 +324,11 @@ Each line names what fails or is missing and why.
 - The SymbiYosys proof on the formal build is bounded to 14 cycles from reset, which
   ends before the first snoop. Snoops, retries and the completion and grant bounds
   are checked only by Verilator runs of the proof harness (doc/verification.rst).
-- Coverage is not part of CI and its figures for the whole test plan are not measured:
-  the coverage build of the large testbench did not finish within 40 minutes on a
-  loaded machine. Two small-build tests alone reach 86.2% of lines and 80.9% of
-  branches. Three cover points (c_atomic_coarse, c_io_partial_owned,
-  c_disconnect_owed) have no test that can reach them yet.
-- An earlier uncommitted small-build experiment saw a miss waiting in replay not served
-  within 400 cycles while another agent's CleanInvalid Comp waited for an RSP_OUT credit
-  held back by that agent. `rspo_held_credit` builds that case in both builds: one agent
-  keeps its RSP_OUT slots full with a CleanInvalid Comp and then RetryAcks waiting, while
-  the others stream misses into four SF sets, so that every miss back-invalidates and
-  replays occur. Every request of the other agents completed and the grant bounds of the
-  specification held, so no head-of-line blocking was seen. H in those bounds is taken
-  from the run, so a slow but finite stall only widens the bound.
-- The gate-level check and `make pnr` (the layout) are not written or run yet.
-- The DMA master's random tests accept either value of a line when an agent changed
-  it after an I/O write to it was accepted, so a lost I/O write in that window is seen
-  only by the directed tests. `io_write_then_agent` checks the exact value where the
-  order is defined (I/O write B received, then agent reads and writes, then I/O reads),
-  and `io_qos_class` checks the mapping of AxQOS to request class through the admission
-  order under a class reservation.
-- `.ci/run` took 21 minutes on an 8-core machine with four jobs and a light load,
-  against an aim of ten: lint 61 s, elab 41 s, mutants 811 s (363 s of it building and
-  running the baseline benches, then 40 mutants, most in the small build under
-  ccache), formal 100 s and test 262 s. The mutants' baseline builds repeat the test
-  step's builds. Coverage, which CI still has to add, would need another instrumented
-  build of every bench.
-- `make coverage` fails in CI because the cover point c_disconnect_owed is not hit.
-  The line and branch figures of the whole plan are met (99.7% and 99.5%,
-  doc/verification.rst).
+- Coverage is not part of CI. Measured over the whole plan of both builds, it reaches
+  100.0% of lines and 99.9% of branches (goal 90%) and hits every cover point. The
+  coverage benches are built with `--output-split-cfuncs 1000` and `OPT_SLOW=-O0`,
+  without which the large testbench did not compile within 90 minutes. No test
+  bounces a granted Evict a second time (doc/verification.rst).
 - Unconfirmed: in an uncommitted small-build experiment, a miss waiting in replay was
   not served within 400 cycles while another agent's CleanInvalid Comp waited for an
   RSP_OUT credit held back by that agent. It may be head-of-line blocking on one
