@@ -96,7 +96,9 @@ def main():
     print(f"COVERAGE excluded points {total['excluded']}")
     for pattern, first, last, number in rules:
         if number not in used:
-            print(f"COVERAGE exclusion on line {number} ({pattern} {first}-{last}) matches no point")
+            print(f"COVERAGE exclusion on line {number} ({pattern} {first}-{last}) matches no point,"
+                  " so it is stale")
+            failed = True
     return 1 if failed else 0
 
 
