@@ -73,27 +73,30 @@ and acts on nothing else.
    * - Stage
      - Cycle after acceptance
      - Work
+   * - Ingress
+     - 0 to 1
+     - request written to its slot at 0, admission and offer choice at 1
    * - P0
-     - 1
+     - 2
      - arbitration, tracker allocation, SF read issued to the bank
    * - P1
-     - 2
+     - 3
      - macro read, line and set compare against every live tracker
    * - P2
-     - 3
+     - 4
      - macro output and hazard result registered
    * - P3
-     - 4
+     - 5
      - tag compare, state decode, victim choice, decision, eviction tracker taken
        (highest free index)
    * - P4
-     - 5
+     - 6
      - decision to the trackers, AR and snoop requests, final SF entry posted to
        the bank write buffer, tracker-less Evict Comp
 
 AR valid and SNP valid reach the ports in the P4 cycle when their queues are
 empty, so an unloaded filter miss reaches AR, and a filter hit reaches snoop
-issue, 5 cycles after acceptance.
+issue, 6 cycles after acceptance.
 
 A pass decides once and writes once. There is no SF update after snoop
 responses. Where the outcome depends on a response, P4 writes an entry that is
@@ -201,15 +204,19 @@ reserve keeps the reserve from idling while evictions are running.
 
 A request that fails the rule, and an Evict that must chain when no tracker is
 free, is answered with RetryAck and leaves its slot. The ingress then owes that
-agent one grant of the request's class. Grants are chosen by the same class
+agent one grant of the request's class from the cycle its RetryAck leaves on
+RSP_OUT, so a CreditGrant never overtakes the RetryAck it answers, although the
+two wait in separate queues. Grants are chosen by the same class
 order as requests, round robin over agents within a class, and at most one
 RetryAck and one CreditGrant leave the ingress per cycle. Requests and grants
 keep separate ages, because an Evict or a new request of a class entering the
 pipeline says nothing about how long that class has owed a grant. Promoted
 classes take turns through a pointer that moves past each promoted class served,
 so a low aging threshold on one class cannot hold off another promoted class. Each agent has a
-two-entry RetryAck queue and a two-entry CreditGrant queue in ``nhn_rsp_out``,
-and the ingress sends only while the queue has room.
+two-entry RetryAck queue and a two-entry CreditGrant queue in ``nhn_rsp_out``.
+Both are written from a register a cycle after the ingress decides, and the room
+reported to the ingress counts that write, so the ingress sends only while the
+queue has room.
 
 An issued grant holds a tracker until its granted request takes one. The rule
 counts these held grants as taken trackers. A grant may also be backed by a
@@ -219,6 +226,31 @@ idle for the whole resend and kept the large build's streaming rate below its
 target. A new request takes a free tracker only beyond the grants that draining
 trackers do not cover. A granted request needs only a free tracker outside the
 eviction reserve, and it waits in its slot until one is free.
+
+The rule is evaluated over three cycles, so that neither the REQ inputs nor a
+tracker count reaches the offer choice in the cycle it changes.
+
+#. A request is written into its slot in the cycle it arrives. It can be offered
+   from the next cycle, and class demand counts the slots from then on.
+#. The free, draining, eviction and per-class tracker counts are registered.
+#. From these registers, the reservations held by grants and the class demand,
+   each class's margin is computed and registered: the free trackers less the
+   eviction need, the shortfall of the other classes and the held grants not
+   backed by draining trackers. A tracker that P0 took in the cycle the counts
+   were sampled is subtracted here.
+#. The offer and grant choice compares the registered margins with a small
+   number made of the tracker P0 took in the last cycle, the grant sent in the
+   last cycle, the offer now in the register and, when a grant goes out in the
+   same cycle, that grant.
+
+A tracker that frees is seen two cycles later than in a single-cycle rule, which
+only delays admission. A grant reservation that drops in the last cycle is still
+counted, which is safe for the same reason. A class's demand and a tracker taken
+at P4 (an eviction or a chained Evict) are also seen up to two cycles late. An
+eviction take leaves the rule unchanged while live evictions are below the
+reserve, because it adds one live eviction for the tracker it takes, and at or
+above the reserve P0 never allocates past the last free tracker. A chained
+Evict may take any free tracker and is not held to the rule, as before.
 
 P0 takes the lowest free tracker and P3 the highest, and both can allocate in
 one cycle. While a pass is in P3, P0 admits a new request only if one more
@@ -440,7 +472,7 @@ allocation to free.
      - Result
    * - Miss latency
      - acceptance to AR or snoop issue
-     - 5 cycles (limit 6)
+     - 6 cycles (limit 6)
    * - Tracker time per streaming miss
      - 5 to AR, 120 memory, 1 second beat, 1 DAT_OUT, 3 CompAck round trip, 1 free
      - 131 cycles

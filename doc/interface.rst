@@ -803,7 +803,10 @@ grant of that class. The agent resends the request with ``granted`` set. A
 granted request is never refused again, so no requester is retried twice for one
 grant. An agent must never resend a retried request without a CreditGrant, and
 each resend uses exactly one grant of its class. CreditGrant carries only the
-class, so the agent may use it for any retried request of that class.
+class, so the agent may use it for any retried request of that class. The grant
+is owed from the cycle the RetryAck is sent on RSP_OUT, so an agent never
+receives a CreditGrant of a class before the RetryAck of that class that it
+answers.
 
 A grant holds a tracker from its issue until the granted request takes one, and
 the granted request waits in its slot if that tracker has not freed yet. An

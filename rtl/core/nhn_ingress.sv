@@ -39,6 +39,8 @@ module nhn_ingress
     output logic                                 retry_rsp_valid_o,
     output rspo_req_t                            retry_rsp_o,
     input  agent_mask_t                          retry_rsp_room_i,
+    input  agent_mask_t                          retry_sent_i,
+    input  class_t      [ NumAgents-1:0]         retry_sent_class_i,
     output logic                                 grant_rsp_valid_o,
     output rspo_req_t                            grant_rsp_o,
     input  agent_mask_t                          grant_rsp_room_i,
@@ -246,10 +248,10 @@ module nhn_ingress
     if (IsIo) begin : g_io_bad
       assign slot_bad[slot] = 1'b0;
     end else begin : g_agent_bad
-      assign slot_bad[slot] = slot_arrive[slot] ? agent_bad[Source] : slot_bad_q[slot];
+      assign slot_bad[slot] = agent_bad[Source];
     end
-    assign slot_needs_trk[slot] = IsIo || (slot_req[slot].opcode != REQ_EVICT);
-    assign slot_granted[slot] = !IsIo && slot_req[slot].granted;
+    assign slot_needs_trk[slot] = IsIo || (slot_req_q[slot].opcode != REQ_EVICT);
+    assign slot_granted[slot] = !IsIo && slot_req_q[slot].granted;
     assign slot_offered[slot] = offer_valid_q && (offer_slot_q == SlotIdxW'(slot));
     assign slot_evict_done[slot] = evict_done_i && (evict_done_src_i == src_t'(Source))
         && (evict_done_slot_i == ReqSlotW'(Local));
@@ -260,8 +262,8 @@ module nhn_ingress
     evict_drop  = 1'b0;
     evict_class = '0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      if ((slot_valid_q[slot] || slot_arrive[slot]) && slot_needs_trk[slot] && !slot_bad[slot]) begin
-        slot_demand[slot_req[slot].qos] = 1'b1;
+      if (slot_valid_q[slot] && slot_needs_trk[slot] && !slot_bad_q[slot]) begin
+        slot_demand[slot_req_q[slot].qos] = 1'b1;
       end
       if (slot_evict_done[slot] && !evict_bounce_i && slot_granted[slot]) begin
         evict_drop  = 1'b1;
@@ -278,9 +280,8 @@ module nhn_ingress
       .offer_granted_i       (offer_granted_q),
       .offer_class_i         (offer_req_q.qos),
       .offer_fire_i          (offer_fire),
-      .retry_owes_i          (retry_owes),
-      .retry_agent_i         (retry_rsp_o.agent),
-      .retry_class_i         (retry_rsp_o.flit.qos),
+      .retry_sent_i          (retry_sent_i),
+      .retry_sent_class_i    (retry_sent_class_i),
       .used_i                (agent_grant_used),
       .lost_i                (agent_grant_lost),
       .used_class_i          (agent_class),
@@ -312,25 +313,27 @@ module nhn_ingress
   slot_mask_t                  slot_idle;
   logic                        admit;
 
+  // A request is offered from the cycle after it arrives, so the REQ inputs reach only the
+  // slot registers and never the admission and offer choice.
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       slot_idle[slot] = slot_valid_q[slot] && !slot_wait_q[slot] && !slot_offered[slot];
-      if (slot_bad[slot]) begin
+      if (slot_bad_q[slot]) begin
         admit = 1'b0;
       end else if (!slot_needs_trk[slot]) begin
         admit = !slot_bounce_q[slot];
       end else if (slot_granted[slot]) begin
         admit = granted_ok;
       end else if (grant_fire) begin
-        admit = class_ok_after_grant[slot_req[slot].qos];
+        admit = class_ok_after_grant[slot_req_q[slot].qos];
       end else begin
-        admit = class_ok[slot_req[slot].qos];
+        admit = class_ok[slot_req_q[slot].qos];
       end
-      candidate[slot] = (slot_idle[slot] || slot_arrive[slot]) && admit;
+      candidate[slot] = slot_idle[slot] && admit;
     end
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-        class_candidate[cls][slot] = candidate[slot] && (slot_req[slot].qos == class_t'(cls));
+        class_candidate[cls][slot] = candidate[slot] && (slot_req_q[slot].qos == class_t'(cls));
       end
       offer_has[cls] = (class_candidate[cls] != '0);
     end
@@ -504,7 +507,7 @@ module nhn_ingress
     end else if (load_offer) begin
       offer_valid_q     <= 1'b1;
       offer_slot_q      <= sel_slot;
-      offer_req_q       <= slot_req[sel_slot];
+      offer_req_q       <= slot_req_q[sel_slot];
       offer_needs_trk_q <= slot_needs_trk[sel_slot];
       offer_granted_q   <= slot_granted[sel_slot];
     end else if (!keep_offer) begin

@@ -15,10 +15,9 @@ module nhn_ingress_grant
     input  logic                                         offer_granted_i,
     input  class_t                                       offer_class_i,
     input  logic                                         offer_fire_i,
-    // RetryAck that owes a grant
-    input  logic                                         retry_owes_i,
-    input  agent_t                                       retry_agent_i,
-    input  class_t                                       retry_class_i,
+    // RetryAcks sent on RSP_OUT, each owing a grant
+    input  agent_mask_t                                  retry_sent_i,
+    input  class_t      [ NumAgents-1:0]                 retry_sent_class_i,
     // granted flits used or refused, and a granted Evict that completed
     input  agent_mask_t                                  used_i,
     input  agent_mask_t                                  lost_i,
@@ -75,24 +74,65 @@ module nhn_ingress_grant
     end
   end
 
-  // admission: the eviction reserve is hard, class reservations bind only under demand
-  logic   [NumClasses-1:0] demand;
-  count_t                  evict_need;
-  count_t                  reserved_total;
-  count_t [NumClasses-1:0] class_held;
-  count_t [NumClasses-1:0] shortfall;
-  count_t                  short_total;
-  count_t [NumClasses-1:0] class_need;
-  logic   [NumClasses-1:0] grant_ok;
-  count_t                  drain_count;
-  count_t                  drain_backing;
-  count_t                  drain_backing_after_grant;
-  logic                    offer_take_plain;
+  // Admission runs over three cycles so that no tracker count or adder chain meets the
+  // offer choice. The counts are registered first, then the margins of the rule are
+  // registered per class, and the offer and grant choices compare those margins against
+  // the few events of the last cycle and the offer now in the register.
+  typedef logic signed [CountW:0] margin_t;
 
-  assign demand = owed_class_o | slot_demand_i;
-  assign offer_take_plain = offer_take_i && !offer_granted_i;
-  assign evict_need = (trk_evict_count_i >= (TrkW + 1)'(EvictReserve)) ? '0 :
-      count_t'(EvictReserve) - count_t'(trk_evict_count_i);
+  // tracker counts
+  count_t                  free_q;
+  count_t                  drain_q;
+  count_t                  evict_need_q;
+  count_t [NumClasses-1:0] class_count_q;
+  logic                    taken_q;
+  class_t                  taken_class_q;
+  logic                    grant_fire_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q        <= '0;
+      drain_q       <= '0;
+      evict_need_q  <= '0;
+      class_count_q <= '0;
+      taken_q       <= 1'b0;
+      taken_class_q <= '0;
+      grant_fire_q  <= 1'b0;
+    end else begin
+      free_q <= count_t'(trk_free_count_i);
+      drain_q <= count_t'(trk_drain_count_i);
+      evict_need_q <= (trk_evict_count_i >= (TrkW + 1)'(EvictReserve)) ? '0 :
+          count_t'(EvictReserve) - count_t'(trk_evict_count_i);
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        class_count_q[cls] <= count_t'(trk_class_count_i[cls]);
+      end
+      taken_q       <= offer_fire_i && offer_take_i;
+      taken_class_q <= offer_class_i;
+      grant_fire_q  <= grant_fire_o;
+    end
+  end
+
+  // margins of the rule
+  logic    [NumClasses-1:0] demand;
+  count_t                   free_now;
+  count_t  [NumClasses-1:0] class_held;
+  count_t  [NumClasses-1:0] shortfall;
+  count_t  [NumClasses-1:0] others_short;
+  count_t                   reserved_total;
+  count_t                   drain_backing;
+  margin_t [NumClasses-1:0] base_offer;
+  margin_t [NumClasses-1:0] base_grant;
+  margin_t                  base_granted;
+  margin_t [NumClasses-1:0] base_offer_q;
+  margin_t [NumClasses-1:0] base_grant_q;
+  margin_t                  base_granted_q;
+  logic                     drain_over_q;
+  logic                     drain_at_q;
+  logic                     drain_over_two_q;
+
+  // the tracker that P0 took in the last cycle is not in the registered counts yet
+  assign demand   = owed_class_o | slot_demand_i;
+  assign free_now = free_q - count_t'(taken_q);
 
   // a grant holds a tracker from its issue until its request takes one
   always_comb begin
@@ -103,36 +143,104 @@ module nhn_ingress_grant
   end
 
   always_comb begin
-    short_total = '0;
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      class_held[cls] = count_t'(trk_class_count_i[cls]) + reserved_q[cls]
-          + count_t'(offer_take_plain && (offer_class_i == class_t'(cls)));
+      class_held[cls] = class_count_q[cls] + reserved_q[cls]
+          + count_t'(taken_q && (taken_class_q == class_t'(cls)));
       shortfall[cls] = '0;
       if (demand[cls] && (class_held[cls] < count_t'(class_reserve_i[cls]))) begin
         shortfall[cls] = count_t'(class_reserve_i[cls]) - class_held[cls];
       end
-      short_total = short_total + shortfall[cls];
     end
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      class_need[cls] = evict_need + short_total - shortfall[cls] + reserved_total
-          + count_t'(offer_take_plain);
-      class_ok_o[cls] = count_t'(trk_free_count_i) + drain_backing > class_need[cls];
-      class_ok_after_grant_o[cls] = count_t'(trk_free_count_i) + drain_backing_after_grant
-          > (class_need[cls] + count_t'(1));
-      grant_ok[cls] = count_t'(trk_free_count_i) + drain_count > class_need[cls];
+      others_short[cls] = '0;
+      for (int unsigned other = 0; other < NumClasses; other++) begin
+        if (other != cls) begin
+          others_short[cls] = others_short[cls] + shortfall[other];
+        end
+      end
     end
   end
 
-  // grants also count trackers that wait only for memory data and CompAck, because a grant
+  // Grants also count trackers that wait only for memory data and CompAck, because a grant
   // held on a free tracker idles it for the whole resend. A new request may take a free
   // tracker only beyond the grants that the draining trackers do not cover.
-  assign drain_count = count_t'(trk_drain_count_i);
-  assign drain_backing = (drain_count < reserved_total) ? drain_count : reserved_total;
-  assign drain_backing_after_grant = (drain_count < (reserved_total + count_t'(1))) ?
-      drain_count : (reserved_total + count_t'(1));
+  assign drain_backing = (drain_q < reserved_total) ? drain_q : reserved_total;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      base_offer[cls] = margin_t'(free_now) - margin_t'(evict_need_q) - margin_t'(others_short[cls])
+          - margin_t'(reserved_total) + margin_t'(drain_backing);
+      base_grant[cls] = margin_t'(free_now) - margin_t'(evict_need_q) - margin_t'(others_short[cls])
+          - margin_t'(reserved_total) + margin_t'(drain_q);
+    end
+  end
+  assign base_granted = margin_t'(free_now) - margin_t'(evict_need_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_offer_q     <= '0;
+      base_grant_q     <= '0;
+      base_granted_q   <= '0;
+      drain_over_q     <= 1'b0;
+      drain_at_q       <= 1'b0;
+      drain_over_two_q <= 1'b0;
+    end else begin
+      base_offer_q     <= base_offer;
+      base_grant_q     <= base_grant;
+      base_granted_q   <= base_granted;
+      drain_over_q     <= drain_q > reserved_total;
+      drain_at_q       <= drain_q >= reserved_total;
+      drain_over_two_q <= drain_q > (reserved_total + count_t'(1));
+    end
+  end
+
+  // Decision. The tracker taken by P0 and the grant sent in the last cycle are taken off the
+  // registered margins, while a tracker freed since is seen only later. A granted offer takes
+  // a free tracker, never a draining one, so its grant leaves the backing. Otherwise a request
+  // admitted beside it dips into the eviction reserve.
+  logic                         offer_take_plain;
+  logic                         offer_take_granted;
+  logic signed [           3:0] backing_step;
+  logic signed [           3:0] backing_step_after_grant;
+  margin_t                      need_offer;
+  margin_t                      need_offer_after_grant;
+  margin_t                      need_grant;
+  logic        [NumClasses-1:0] grant_ok;
+
+  assign offer_take_plain   = offer_take_i && !offer_granted_i;
+  assign offer_take_granted = offer_take_i && offer_granted_i;
+
+  always_comb begin
+    backing_step = '0;
+    if (grant_fire_q && !offer_take_granted) begin
+      backing_step = 4'(drain_over_q);
+    end else if (!grant_fire_q && offer_take_granted) begin
+      backing_step = -4'(drain_at_q);
+    end
+    backing_step_after_grant = 4'(drain_over_q);
+    if (grant_fire_q && !offer_take_granted) begin
+      backing_step_after_grant = 4'(drain_over_q) + 4'(drain_over_two_q);
+    end else if (!grant_fire_q && offer_take_granted) begin
+      backing_step_after_grant = '0;
+    end
+  end
+
+  assign need_offer = margin_t'(offer_take_plain) + margin_t'(taken_q) + margin_t'(grant_fire_q)
+      - margin_t'(backing_step);
+  assign need_offer_after_grant = margin_t'(offer_take_plain) + margin_t'(taken_q)
+      + margin_t'(grant_fire_q) + margin_t'(1) - margin_t'(backing_step_after_grant);
+  assign need_grant = margin_t'(offer_take_plain) + margin_t'(taken_q) + margin_t'(grant_fire_q);
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      class_ok_o[cls]             = base_offer_q[cls] > need_offer;
+      class_ok_after_grant_o[cls] = base_offer_q[cls] > need_offer_after_grant;
+      grant_ok[cls]               = base_grant_q[cls] > need_grant;
+    end
+  end
 
   // a granted request needs only a free tracker outside the eviction reserve
-  assign granted_ok_o = count_t'(trk_free_count_i) > (evict_need + count_t'(offer_take_i));
+  assign granted_ok_o = base_granted_q > (margin_t'(offer_take_i) + margin_t'(taken_q));
 
   // round robin over agents inside a class
   agent_mask_t [NumClasses-1:0] grant_req;
@@ -184,8 +292,7 @@ module nhn_ingress_grant
       for (int unsigned agent = 0; agent < NumAgents; agent++) begin
         for (int unsigned cls = 0; cls < NumClasses; cls++) begin
           owed_q[agent][cls] <= owed_q[agent][cls]
-              + grant_count_t'(retry_owes_i && (retry_agent_i == agent_t'(agent))
-                               && (retry_class_i == class_t'(cls)))
+              + grant_count_t'(retry_sent_i[agent] && (retry_sent_class_i[agent] == class_t'(cls)))
               - grant_count_t'(grant_fire_o && (grant_agent == agent_t'(agent))
                                && (grant_class_i == class_t'(cls)));
           issued_q[agent][cls] <= issued_q[agent][cls]
@@ -231,8 +338,6 @@ module nhn_ingress_grant
 
   // checks
   `NHN_ASSERT_NEVER(a_grant_no_room, grant_rsp_valid_o && !grant_rsp_room_i[grant_rsp_o.agent])
-  `NHN_ASSERT_NEVER(a_grant_owed_overflow,
-                    retry_owes_i && (owed_q[retry_agent_i][retry_class_i] == '1))
   `NHN_ASSERT_NEVER(a_grant_class_idle, grant_fire_o && !grant_has_o[grant_class_i])
   `NHN_ASSERT(a_grant_lost_used, (lost_i & ~used_i) == '0)
   `NHN_ASSERT(a_grant_reserve_held, reserved_total <= count_t'(NumTrackers))
@@ -242,6 +347,8 @@ module nhn_ingress_grant
   end
 
   for (genvar agent = 0; agent < NumAgents; agent++) begin : g_used_check
+    `NHN_ASSERT_NEVER(a_grant_owed_overflow,
+                      retry_sent_i[agent] && (owed_q[agent][retry_sent_class_i[agent]] == '1))
     `NHN_ASSERT_NEVER(a_grant_used_issued,
                       used_i[agent] && (issued_q[agent][used_class_i[agent]] == '0))
   end

@@ -20,6 +20,8 @@ module nhn_rsp_out
     input  logic                        retry_rsp_valid_i,
     input  rspo_req_t                   retry_rsp_i,
     output agent_mask_t                 retry_rsp_room_o,
+    output agent_mask_t                 retry_sent_o,
+    output class_t      [NumAgents-1:0] retry_sent_class_o,
     input  logic                        grant_rsp_valid_i,
     input  rspo_req_t                   grant_rsp_i,
     output agent_mask_t                 grant_rsp_room_o,
@@ -40,30 +42,58 @@ module nhn_rsp_out
   assign trk_rsp_ready_o = !trk_full[trk_rsp_i.agent];
   assign trk_push = (trk_rsp_valid_i && trk_rsp_ready_o) ? agent_onehot(trk_rsp_i.agent) : '0;
   assign evict_push = evict_comp_valid_i ? agent_onehot(evict_comp_i.agent) : '0;
-  assign retry_push = retry_rsp_valid_i ? agent_onehot(retry_rsp_i.agent) : '0;
-  assign grant_push = grant_rsp_valid_i ? agent_onehot(grant_rsp_i.agent) : '0;
+
+  // RetryAck and CreditGrant reach their queues a cycle late, to keep the queue writes out of
+  // the ingress admission cone
+  logic      retry_valid_q;
+  rspo_req_t retry_q;
+  logic      grant_valid_q;
+  rspo_req_t grant_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_valid_q <= 1'b0;
+      retry_q       <= '0;
+      grant_valid_q <= 1'b0;
+      grant_q       <= '0;
+    end else begin
+      retry_valid_q <= retry_rsp_valid_i;
+      grant_valid_q <= grant_rsp_valid_i;
+      if (retry_rsp_valid_i) begin
+        retry_q <= retry_rsp_i;
+      end
+      if (grant_rsp_valid_i) begin
+        grant_q <= grant_rsp_i;
+      end
+    end
+  end
+
+  assign retry_push = retry_valid_q ? agent_onehot(retry_q.agent) : '0;
+  assign grant_push = grant_valid_q ? agent_onehot(grant_q.agent) : '0;
 
   for (genvar agent_idx = 0; agent_idx < NumAgents; agent_idx++) begin : g_port
     nhn_rsp_out_port u_port (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .connected_i (connected_i[agent_idx]),
-        .credit_i    (rspo_credit_i[agent_idx]),
-        .trk_push_i  (trk_push[agent_idx]),
-        .trk_flit_i  (trk_rsp_i.flit),
-        .trk_full_o  (trk_full[agent_idx]),
-        .evict_push_i(evict_push[agent_idx]),
-        .evict_flit_i(evict_comp_i.flit),
-        .evict_sent_o(evict_comp_sent_o[agent_idx]),
-        .retry_push_i(retry_push[agent_idx]),
-        .retry_flit_i(retry_rsp_i.flit),
-        .retry_room_o(retry_rsp_room_o[agent_idx]),
-        .grant_push_i(grant_push[agent_idx]),
-        .grant_flit_i(grant_rsp_i.flit),
-        .grant_room_o(grant_rsp_room_o[agent_idx]),
-        .rspo_valid_o(rspo_valid_o[agent_idx]),
-        .rspo_flit_o (rspo_flit_o[agent_idx]),
-        .busy_o      (busy_o[agent_idx])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .connected_i       (connected_i[agent_idx]),
+        .credit_i          (rspo_credit_i[agent_idx]),
+        .trk_push_i        (trk_push[agent_idx]),
+        .trk_flit_i        (trk_rsp_i.flit),
+        .trk_full_o        (trk_full[agent_idx]),
+        .evict_push_i      (evict_push[agent_idx]),
+        .evict_flit_i      (evict_comp_i.flit),
+        .evict_sent_o      (evict_comp_sent_o[agent_idx]),
+        .retry_push_i      (retry_push[agent_idx]),
+        .retry_flit_i      (retry_q.flit),
+        .retry_room_o      (retry_rsp_room_o[agent_idx]),
+        .retry_sent_o      (retry_sent_o[agent_idx]),
+        .retry_sent_class_o(retry_sent_class_o[agent_idx]),
+        .grant_push_i      (grant_push[agent_idx]),
+        .grant_flit_i      (grant_q.flit),
+        .grant_room_o      (grant_rsp_room_o[agent_idx]),
+        .rspo_valid_o      (rspo_valid_o[agent_idx]),
+        .rspo_flit_o       (rspo_flit_o[agent_idx]),
+        .busy_o            (busy_o[agent_idx])
     );
   end
 

@@ -23,6 +23,8 @@ module nhn_rsp_out_port
     input  logic       retry_push_i,
     input  rspo_flit_t retry_flit_i,
     output logic       retry_room_o,
+    output logic       retry_sent_o,
+    output class_t     retry_sent_class_o,
     input  logic       grant_push_i,
     input  rspo_flit_t grant_flit_i,
     output logic       grant_room_o,
@@ -60,8 +62,8 @@ module nhn_rsp_out_port
 
   logic       [$clog2(TrkQueueDepth + 1)-1:0] unused_trk_count;
   logic       [   $clog2(ReqCredits + 1)-1:0] unused_evict_count;
-  logic       [$clog2(RetryQueueDepth+1)-1:0] unused_retry_count;
-  logic       [$clog2(RetryQueueDepth+1)-1:0] unused_grant_count;
+  logic       [$clog2(RetryQueueDepth+1)-1:0] retry_count;
+  logic       [$clog2(RetryQueueDepth+1)-1:0] grant_count;
 
   nhn_fifo #(
       .Depth (TrkQueueDepth),
@@ -94,7 +96,8 @@ module nhn_rsp_out_port
       .count_o(unused_evict_count)
   );
 
-  // the ingress pushes only while there is room
+  // The ingress sends only while there is room, and its write reaches the queue a cycle
+  // later, so the room counts that write.
   nhn_fifo #(
       .Depth (RetryQueueDepth),
       .data_t(rspo_flit_t)
@@ -107,7 +110,7 @@ module nhn_rsp_out_port
       .pop_i  (source_pop[SrcRetry]),
       .data_o (source_flit[SrcRetry]),
       .empty_o(retry_empty),
-      .count_o(unused_retry_count)
+      .count_o(retry_count)
   );
 
   nhn_fifo #(
@@ -122,18 +125,18 @@ module nhn_rsp_out_port
       .pop_i  (source_pop[SrcGrant]),
       .data_o (source_flit[SrcGrant]),
       .empty_o(grant_empty),
-      .count_o(unused_grant_count)
+      .count_o(grant_count)
   );
 
-  assign retry_room_o = !retry_full;
-  assign grant_room_o = !grant_full;
+  assign retry_room_o = (32'(retry_count) + 32'(retry_push_i)) < RetryQueueDepth;
+  assign grant_room_o = (32'(grant_count) + 32'(grant_push_i)) < RetryQueueDepth;
 
   assign source_ready[SrcTrk] = !trk_empty;
   assign source_ready[SrcEvict] = !evict_empty;
   assign source_ready[SrcRetry] = !retry_empty;
   assign source_ready[SrcGrant] = !grant_empty;
   assign has_credit = (credit_q != '0);
-  assign busy_o = (source_ready != '0);
+  assign busy_o = (source_ready != '0) || retry_push_i || grant_push_i;
 
   nhn_rr_arb #(
       .Width(NumSources)
@@ -148,9 +151,13 @@ module nhn_rsp_out_port
   );
 
   assign rspo_valid_o = source_valid && has_credit;
-  assign rspo_flit_o  = source_flit[source_idx];
-  assign source_pop   = rspo_valid_o ? source_grant : '0;
+  assign rspo_flit_o = source_flit[source_idx];
+  assign source_pop = rspo_valid_o ? source_grant : '0;
   assign evict_sent_o = source_pop[SrcEvict];
+
+  // a RetryAck owes a grant only once it has left, so its CreditGrant can never overtake it
+  assign retry_sent_o = source_pop[SrcRetry] && (source_flit[SrcRetry].opcode == RSPO_RETRY_ACK);
+  assign retry_sent_class_o = source_flit[SrcRetry].qos;
 
   // credits offered by the agent
   always_comb begin

@@ -142,6 +142,8 @@ module nhn_top
   logic                                  retry_rsp_valid;
   rspo_req_t                             retry_rsp;
   agent_mask_t                           retry_rsp_room;
+  agent_mask_t                           retry_sent;
+  class_t      [  NumAgents-1:0]         retry_sent_class;
   logic                                  grant_rsp_valid;
   rspo_req_t                             grant_rsp;
   agent_mask_t                           grant_rsp_room;
@@ -320,6 +322,8 @@ module nhn_top
       .retry_rsp_valid_o (retry_rsp_valid),
       .retry_rsp_o       (retry_rsp),
       .retry_rsp_room_i  (retry_rsp_room),
+      .retry_sent_i      (retry_sent),
+      .retry_sent_class_i(retry_sent_class),
       .grant_rsp_valid_o (grant_rsp_valid),
       .grant_rsp_o       (grant_rsp),
       .grant_rsp_room_i  (grant_rsp_room),
@@ -514,6 +518,8 @@ module nhn_top
       .retry_rsp_valid_i (retry_rsp_valid),
       .retry_rsp_i       (retry_rsp),
       .retry_rsp_room_o  (retry_rsp_room),
+      .retry_sent_o      (retry_sent),
+      .retry_sent_class_o(retry_sent_class),
       .grant_rsp_valid_i (grant_rsp_valid),
       .grant_rsp_i       (grant_rsp),
       .grant_rsp_room_o  (grant_rsp_room),
