@@ -227,30 +227,30 @@ target. A new request takes a free tracker only beyond the grants that draining
 trackers do not cover. A granted request needs only a free tracker outside the
 eviction reserve, and it waits in its slot until one is free.
 
-The rule is evaluated over three cycles, so that neither the REQ inputs nor a
+The rule is evaluated over two cycles, so that neither the REQ inputs nor a
 tracker count reaches the offer choice in the cycle it changes.
 
 #. A request is written into its slot in the cycle it arrives. It can be offered
    from the next cycle, and class demand counts the slots from then on.
-#. The free, draining, eviction and per-class tracker counts are registered.
-#. From these registers, the reservations held by grants and the class demand,
-   each class's margin is computed and registered: the free trackers less the
+#. Each class's margin is computed and registered: the free trackers less the
    eviction need, the shortfall of the other classes and the held grants not
-   backed by draining trackers. A tracker that P0 took in the cycle the counts
-   were sampled is subtracted here.
+   backed by draining trackers. The free, eviction and draining counts are
+   taken in that cycle. The per-class counts, which only set the shortfalls,
+   are taken from a register a cycle older, with the tracker that P0 took in
+   that cycle added to its class.
 #. The offer and grant choice compares the registered margins with a small
    number made of the tracker P0 took in the last cycle, the grant sent in the
    last cycle, the offer now in the register and, when a grant goes out in the
    same cycle, that grant.
 
-A tracker that frees is seen two cycles later than in a single-cycle rule, which
+A tracker that frees is seen a cycle later than in a single-cycle rule, which
 only delays admission. A grant reservation that drops in the last cycle is still
-counted, which is safe for the same reason. A class's demand and a tracker taken
-at P4 (an eviction or a chained Evict) are also seen up to two cycles late. An
-eviction take leaves the rule unchanged while live evictions are below the
-reserve, because it adds one live eviction for the tracker it takes, and at or
-above the reserve P0 never allocates past the last free tracker. A chained
-Evict may take any free tracker and is not held to the rule, as before.
+counted, which is safe for the same reason. A class's shortfall may be one short
+for a cycle after a tracker of that class frees, which can delay the class by a
+cycle but never touches the eviction reserve. A tracker taken at P4 in the
+decision cycle is not seen. For an eviction this leaves the rule unchanged,
+because the free count and the live evictions both miss it. A chained Evict may
+take any free tracker and is not held to the rule, as before.
 
 P0 takes the lowest free tracker and P3 the highest, and both can allocate in
 one cycle. While a pass is in P3, P0 admits a new request only if one more

@@ -387,16 +387,21 @@ module nhn_ingress
     end
   end
 
-  always_comb begin
-    retry_slot = '0;
-    for (int slot = NumSlots - 1; slot >= 0; slot--) begin
-      if (retry_cand[slot]) begin
-        retry_slot = slot_idx_t'(slot);
-      end
-    end
-  end
+  // Retries take turns over the slots. A fixed order lets the low agents, refused and
+  // sending again at once, keep the RetryAck from the others, whose grants then wait.
+  slot_mask_t retry_gnt;
 
-  assign retry_fire = (retry_cand != '0);
+  nhn_rr_arb #(
+      .Width(NumSlots)
+  ) u_retry_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (retry_cand),
+      .advance_i(retry_fire),
+      .gnt_o    (retry_gnt),
+      .idx_o    (retry_slot),
+      .valid_o  (retry_fire)
+  );
 
   always_comb begin
     retry_rsp_o             = '0;
@@ -671,7 +676,7 @@ module nhn_ingress
 
   logic unused_arb;
 
-  assign unused_arb = ^{class_gnt, class_gnt_valid, io_req_i.src};
+  assign unused_arb = ^{class_gnt, class_gnt_valid, retry_gnt, io_req_i.src};
 
   // checks
   `NHN_ASSERT(a_ingress_offer_live,

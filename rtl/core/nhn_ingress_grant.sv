@@ -74,16 +74,14 @@ module nhn_ingress_grant
     end
   end
 
-  // Admission runs over three cycles so that no tracker count or adder chain meets the
-  // offer choice. The counts are registered first, then the margins of the rule are
-  // registered per class, and the offer and grant choices compare those margins against
-  // the few events of the last cycle and the offer now in the register.
+  // Admission runs over two cycles so that no tracker count or adder chain meets the offer
+  // choice. The margins of the rule are registered per class, and the offer and grant choices
+  // compare them against the events of the last cycle and the offer now in the register. The
+  // free, eviction and draining counts enter the margins at once, because a stale one could
+  // dip into the eviction reserve. The class counts only set the shortfalls, so they are
+  // taken a cycle old to shorten the margin path.
   typedef logic signed [CountW:0] margin_t;
 
-  // tracker counts
-  count_t                  free_q;
-  count_t                  drain_q;
-  count_t                  evict_need_q;
   count_t [NumClasses-1:0] class_count_q;
   logic                    taken_q;
   class_t                  taken_class_q;
@@ -91,18 +89,11 @@ module nhn_ingress_grant
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q        <= '0;
-      drain_q       <= '0;
-      evict_need_q  <= '0;
       class_count_q <= '0;
       taken_q       <= 1'b0;
       taken_class_q <= '0;
       grant_fire_q  <= 1'b0;
     end else begin
-      free_q <= count_t'(trk_free_count_i);
-      drain_q <= count_t'(trk_drain_count_i);
-      evict_need_q <= (trk_evict_count_i >= (TrkW + 1)'(EvictReserve)) ? '0 :
-          count_t'(EvictReserve) - count_t'(trk_evict_count_i);
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
         class_count_q[cls] <= count_t'(trk_class_count_i[cls]);
       end
@@ -114,15 +105,17 @@ module nhn_ingress_grant
 
   // margins of the rule
   logic    [NumClasses-1:0] demand;
-  count_t                   free_now;
+  count_t                   free_count;
+  count_t                   drain_count;
+  count_t                   evict_need;
   count_t  [NumClasses-1:0] class_held;
   count_t  [NumClasses-1:0] shortfall;
   count_t  [NumClasses-1:0] others_short;
   count_t                   reserved_total;
   count_t                   drain_backing;
+  margin_t                  free_margin;
   margin_t [NumClasses-1:0] base_offer;
   margin_t [NumClasses-1:0] base_grant;
-  margin_t                  base_granted;
   margin_t [NumClasses-1:0] base_offer_q;
   margin_t [NumClasses-1:0] base_grant_q;
   margin_t                  base_granted_q;
@@ -130,9 +123,11 @@ module nhn_ingress_grant
   logic                     drain_at_q;
   logic                     drain_over_two_q;
 
-  // the tracker that P0 took in the last cycle is not in the registered counts yet
-  assign demand   = owed_class_o | slot_demand_i;
-  assign free_now = free_q - count_t'(taken_q);
+  assign demand = owed_class_o | slot_demand_i;
+  assign free_count = count_t'(trk_free_count_i);
+  assign drain_count = count_t'(trk_drain_count_i);
+  assign evict_need  = (trk_evict_count_i >= (TrkW + 1)'(EvictReserve)) ? '0 :
+      count_t'(EvictReserve) - count_t'(trk_evict_count_i);
 
   // a grant holds a tracker from its issue until its request takes one
   always_comb begin
@@ -142,6 +137,7 @@ module nhn_ingress_grant
     end
   end
 
+  // the tracker that P0 took in the last cycle is not in the registered class counts yet
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       class_held[cls] = class_count_q[cls] + reserved_q[cls]
@@ -164,17 +160,17 @@ module nhn_ingress_grant
   // Grants also count trackers that wait only for memory data and CompAck, because a grant
   // held on a free tracker idles it for the whole resend. A new request may take a free
   // tracker only beyond the grants that the draining trackers do not cover.
-  assign drain_backing = (drain_q < reserved_total) ? drain_q : reserved_total;
+  assign drain_backing = (drain_count < reserved_total) ? drain_count : reserved_total;
+  assign free_margin   = margin_t'(free_count) - margin_t'(evict_need);
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      base_offer[cls] = margin_t'(free_now) - margin_t'(evict_need_q) - margin_t'(others_short[cls])
-          - margin_t'(reserved_total) + margin_t'(drain_backing);
-      base_grant[cls] = margin_t'(free_now) - margin_t'(evict_need_q) - margin_t'(others_short[cls])
-          - margin_t'(reserved_total) + margin_t'(drain_q);
+      base_offer[cls] = free_margin - (margin_t'(reserved_total - drain_backing)
+          + margin_t'(others_short[cls]));
+      base_grant[cls] = free_margin - (margin_t'(reserved_total) - margin_t'(drain_count)
+          + margin_t'(others_short[cls]));
     end
   end
-  assign base_granted = margin_t'(free_now) - margin_t'(evict_need_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,15 +183,15 @@ module nhn_ingress_grant
     end else begin
       base_offer_q     <= base_offer;
       base_grant_q     <= base_grant;
-      base_granted_q   <= base_granted;
-      drain_over_q     <= drain_q > reserved_total;
-      drain_at_q       <= drain_q >= reserved_total;
-      drain_over_two_q <= drain_q > (reserved_total + count_t'(1));
+      base_granted_q   <= free_margin;
+      drain_over_q     <= drain_count > reserved_total;
+      drain_at_q       <= drain_count >= reserved_total;
+      drain_over_two_q <= drain_count > (reserved_total + count_t'(1));
     end
   end
 
   // Decision. The tracker taken by P0 and the grant sent in the last cycle are taken off the
-  // registered margins, while a tracker freed since is seen only later. A granted offer takes
+  // registered margins, while a tracker freed since is seen a cycle late. A granted offer takes
   // a free tracker, never a draining one, so its grant leaves the backing. Otherwise a request
   // admitted beside it dips into the eviction reserve.
   logic                         offer_take_plain;
