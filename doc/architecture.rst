@@ -206,17 +206,22 @@ A request that fails the rule, and an Evict that must chain when no tracker is
 free, is answered with RetryAck and leaves its slot. The ingress then owes that
 agent one grant of the request's class from the cycle its RetryAck leaves on
 RSP_OUT, so a CreditGrant never overtakes the RetryAck it answers, although the
-two wait in separate queues. Grants are chosen by the same class
-order as requests, round robin over agents within a class, and at most one
-RetryAck and one CreditGrant leave the ingress per cycle. Requests and grants
-keep separate ages, because an Evict or a new request of a class entering the
-pipeline says nothing about how long that class has owed a grant. Promoted
-classes take turns through a pointer that moves past each promoted class served,
-so a low aging threshold on one class cannot hold off another promoted class. Each agent has a
-two-entry RetryAck queue and a two-entry CreditGrant queue in ``nhn_rsp_out``.
-Both are written from a register a cycle after the ingress decides, and the room
-reported to the ingress counts that write, so the ingress sends only while the
-queue has room.
+two wait in separate queues. Grants are chosen by the same class order as
+requests, round robin over agents within a class, and at most one RetryAck and
+one CreditGrant leave the ingress per cycle. Requests and grants keep separate
+ages, because an Evict or a new request of a class entering the pipeline says
+nothing about how long that class has owed a grant. Promoted classes take turns
+through a pointer that moves past each promoted class served, so a low aging
+threshold on one class cannot hold off another promoted class.
+
+RetryAcks take turns over the slots. With a fixed order, agents on low slots
+that were refused and sent again at once kept the RetryAck from the others,
+whose grants then stayed unused and held trackers, and the large build's
+streaming rate over four classes fell to half. Each agent has a two-entry
+RetryAck queue and a two-entry CreditGrant queue in ``nhn_rsp_out``. Both are
+written from a register a cycle after the ingress decides, and the room reported
+to the ingress counts that write, so the ingress sends only while the queue has
+room.
 
 An issued grant holds a tracker until its granted request takes one. The rule
 counts these held grants as taken trackers. A grant may also be backed by a
@@ -227,8 +232,8 @@ target. A new request takes a free tracker only beyond the grants that draining
 trackers do not cover. A granted request needs only a free tracker outside the
 eviction reserve, and it waits in its slot until one is free.
 
-The rule is evaluated over two cycles, so that neither the REQ inputs nor a
-tracker count reaches the offer choice in the cycle it changes.
+Admission is pipelined so that neither the REQ inputs nor a tracker count
+reaches the offer choice in the cycle it changes.
 
 #. A request is written into its slot in the cycle it arrives. It can be offered
    from the next cycle, and class demand counts the slots from then on.
@@ -250,7 +255,7 @@ for a cycle after a tracker of that class frees, which can delay the class by a
 cycle but never touches the eviction reserve. A tracker taken at P4 in the
 decision cycle is not seen. For an eviction this leaves the rule unchanged,
 because the free count and the live evictions both miss it. A chained Evict may
-take any free tracker and is not held to the rule, as before.
+take any free tracker and is not held to the rule.
 
 P0 takes the lowest free tracker and P3 the highest, and both can allocate in
 one cycle. While a pass is in P3, P0 admits a new request only if one more

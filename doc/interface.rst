@@ -797,7 +797,9 @@ Retry and credit grants
 
 Classes are chosen highest first, round robin inside a class. A request refused
 for lack of a tracker receives RetryAck with its ``txn_id`` and class, and the
-home owes that agent a grant for that class. Grants are sent as CreditGrant with
+home owes that agent a grant for that class. At most one RetryAck is sent per
+cycle, in turn over the request slots, so a refused request whose agent has room
+in its RetryAck queue waits for at most one RetryAck per other slot. Grants are sent as CreditGrant with
 the class when a tracker can be given to it, round robin over the agents owed a
 grant of that class. The agent resends the request with ``granted`` set. A
 granted request is never refused again, so no requester is retried twice for one
