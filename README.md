@@ -117,13 +117,13 @@ miss back-invalidates and every fill sends an Evict.
 | figure | large | small | requirement |
 |---|---|---|---|
 | SF storage, bits per tracked line (configuration) | 39.00 | 39.00 | at most 40 |
-| latency, acceptance to AR for a filter miss | 5 cycles | 5 cycles | at most 6 |
-| latency, acceptance to SNP for a filter hit | 5 cycles | 5 cycles | at most 6 |
-| streaming ReadShared, empty caches (all four variants) | 0.462 | 0.115 | 0.45 / 0.11 |
-| streaming ReadShared, SF full, seq c1 | 0.457 | 0.111 | 0.45 / 0.11 |
-| streaming ReadShared, SF full, seq c4 | 0.456 | 0.115 | 0.45 / 0.11 |
-| streaming ReadShared, SF full, rand c1 | 0.457 | 0.115 | 0.45 / 0.11 |
-| streaming ReadShared, SF full, rand c4 | 0.457 | 0.114 | 0.45 / 0.11 |
+| latency, acceptance to AR for a filter miss | 6 cycles | 6 cycles | at most 6 |
+| latency, acceptance to SNP for a filter hit | 6 cycles | 6 cycles | at most 6 |
+| streaming ReadShared, empty caches (all four variants) | 0.458 | 0.113 | 0.45 / 0.11 |
+| streaming ReadShared, SF full, seq c1 | 0.453 | 0.111 | 0.45 / 0.11 |
+| streaming ReadShared, SF full, seq c4 | 0.452 | 0.111 | 0.45 / 0.11 |
+| streaming ReadShared, SF full, rand c1 | 0.453 | 0.112 | 0.45 / 0.11 |
+| streaming ReadShared, SF full, rand c4 | 0.453 | 0.114 | 0.45 / 0.11 |
 | write-back streaming (no requirement) | 0.388, 64 writes in flight | 0.120, 16 in flight | |
 
 The I/O port is measured in its unit testbench against a home model, as line
@@ -198,8 +198,8 @@ fails too). Every one starts at a tracker state flop or at the REQ input.
 
 | endpoint unit | large | small | logic on the worst path |
 |---|---|---|---|
-| ingress admission and class arbiters | -2,324 ps | -1,773 ps | tracker counts, admission compares, class choice, round robin, slot mux |
-| RetryAck and CreditGrant queues in nhn_rsp_out | -2,063 ps | -1,301 ps | the ingress cone above, then the response queue write |
+| ingress admission and class arbiters | -2,324 ps | meets, +178 ps | before: tracker counts, admission compares, class choice, round robin, slot mux. Small now: P0 ready into the grant reservations |
+| RetryAck and CreditGrant queues in nhn_rsp_out | -2,063 ps | meets, +672 ps | before: the ingress cone above, then the response queue write |
 | AXI AR valid output | -793 ps | -360 ps | tracker AR arbiter, read-after-write check against write tracking |
 | memory port wait entries | -367 ps | | as the AR output |
 | DAT_OUT flit registers in nhn_data_path | -344 ps | | tracker data request, data path selection |
@@ -244,16 +244,15 @@ Each line names what fails or is missing and why.
   A fix is proposed for each path and none is made yet. The SNP output fix is not
   re-timed, and the large build was not synthesized after the I/O port, atomic and
   control units were added.
-- The ingress admission cone misses 450 MHz in synthesis before placement (worst
-  slack about -2.3 ns in the large build): the tracker counts feed the per-class
-  admission compares, the class choice, the round robin and the offer register in one
-  cycle. The counts and the per-class admission results are to be registered.
-- With granted resends arriving back to back from one class alone, the free trackers
-  drop one below the eviction reserve with no eviction live (`large retry_starve_prompt`):
-  a granted request waiting in the offer register is still counted as backed by a
-  draining tracker although it takes a free one. A fix that leaves that grant out of
-  the backing passed the retry tests, but with it `small random_io_bp` seed 8 saw a
-  CreditGrant with no grant owed, so it is held back.
+- The ingress admission is now pipelined (REQ written to the slots first, per-class
+  margins registered, RetryAck and CreditGrant queue writes registered) and meets
+  450 MHz in the small build before placement (ingress +178 ps, nhn_rsp_out +672 ps,
+  small worst path now the AXI AR output at -410 ps). The large build was not
+  synthesized again.
+- Under agent streaming in the large build, I/O line operations are seldom admitted
+  (`large s5_io_same_line` hangs, `large random_io_bp` seed 8 completes 39 of 50
+  bursts). Most likely every freed tracker goes to an owed CreditGrant, and an I/O
+  operation is never retried, so it never gets a grant of its own.
 - The SymbiYosys proof on the formal build is bounded to 14 cycles from reset, which
   ends before the first snoop. Snoops, retries and the completion and grant bounds
   are checked only by Verilator runs of the proof harness (doc/verification.rst).
