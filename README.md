@@ -250,7 +250,8 @@ Each line names what fails or is missing and why.
   small worst path now the AXI AR output at -410 ps). The large build was not
   synthesized again.
 - Under agent streaming in the large build, I/O line operations are seldom admitted
-  (`large s5_io_same_line` hangs, `large random_io_bp` seed 8 completes 39 of 50
+  (`large s5_io_same_line` takes 1,000 to 1,500 cycles per I/O burst and runs into
+  its watchdog, `large random_io_bp` seed 8 completes 39 of 50
   bursts). Most likely every freed tracker goes to an owed CreditGrant, and an I/O
   operation is never retried, so it never gets a grant of its own.
 - The SymbiYosys proof on the formal build is bounded to 14 cycles from reset, which
