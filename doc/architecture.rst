@@ -214,6 +214,25 @@ nothing about how long that class has owed a grant. Promoted classes take turns
 through a pointer that moves past each promoted class served, so a low aging
 threshold on one class cannot hold off another promoted class.
 
+I/O line operations are never retried, so under saturation they would hold no
+grant while every freed tracker went to an owed CreditGrant, and the I/O port
+would wait indefinitely. The grant choice of each class therefore also serves
+the I/O port. It asks for a grant while an I/O request of that class waits in an
+idle slot, the class was refused a tracker in the previous cycle, and no I/O
+grant of that class is outstanding. It goes ahead of the agents unless it took
+the previous grant of that class, which gives it at most every other grant under
+contention. Its grant reserves a tracker exactly as a CreditGrant does, but it
+sets a flag per class in the ingress instead of going to RSP_OUT, and the agent
+round robin does not move. While the flag is set, a waiting I/O slot of that
+class is admitted as a granted request. The flag is hidden while an I/O request
+of that class sits in the offer register, so that two I/O requests never use one
+grant. An I/O request that was offered without the grant, because the grant was
+issued in the same cycle as the offer, returns the reservation when it enters
+P0. The refusal is taken from a register and the request is built from registers
+only, so the admission cone is unchanged. Without the refusal term the I/O port
+took grants it did not need, each holding a tracker and a grant cycle, and the
+backpressured I/O test in the small build completed fewer bursts.
+
 RetryAcks take turns over the slots. With a fixed order, agents on low slots
 that were refused and sent again at once kept the RetryAck from the others,
 whose grants then stayed unused and held trackers, and the large build's

@@ -814,8 +814,18 @@ A grant holds a tracker from its issue until the granted request takes one, and
 the granted request waits in its slot if that tracker has not freed yet. An
 Evict that cannot complete without a tracker and finds none free is retried in
 the same way. A request with ``granted`` set for which no grant of its class is
-outstanding is dropped and logged as ``ERR_NO_CREDIT``. I/O line operations are
-never retried. They wait in the I/O slots until a tracker can be given.
+outstanding is dropped and logged as ``ERR_NO_CREDIT``.
+
+I/O line operations are never retried. They wait in the I/O slots, and the I/O
+port is owed a grant in each class in which one of its requests waits after
+being refused a tracker. It takes the next grant of that class, unless the
+previous grant of that class went to the I/O port and an agent is owed one. Its
+grant is kept inside the home rather than sent on RSP_OUT, holds a tracker like
+any other until a waiting I/O request of that class takes one, and at most one
+such grant per class is outstanding. An I/O request that enters the pipeline
+without the grant still ends it. A refused I/O request therefore has a grant of
+its class issued to the I/O port within 2 G\ :sub:`c` (defined below) of its
+refusal, or of the use of the previous I/O grant of that class.
 
 Reservations and aging
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -881,11 +891,13 @@ RSP_OUT and DAT_OUT traffic and resends within S.
 * A class with R\ :sub:`c` of at least 1 receives at least R\ :sub:`c` grants in
   every 2 (H + S) cycles in which it owes grants, whatever the load of the other
   classes and whatever T\ :sub:`c`.
-* Inside a class the agents owed a grant are served round robin, so an agent's
-  oldest owed grant of class c follows at most N - 1 grants of class c to other
-  agents. It is therefore issued within B\ :sub:`c` = N G\ :sub:`c` cycles. When
-  R\ :sub:`c` is at least 1, B\ :sub:`c` is also at most
-  2 ceil(N / R\ :sub:`c`) (H + S), and the smaller value applies.
+* Inside a class the agents owed a grant are served round robin, and no two
+  grants in a row go to the I/O port while an agent is owed one. An agent's
+  oldest owed grant of class c therefore follows at most N - 1 grants of class
+  c to other agents and N to the I/O port, and is issued within B\ :sub:`c` =
+  2 N G\ :sub:`c` cycles. When R\ :sub:`c` is at least 1, B\ :sub:`c` is also
+  at most 2 ceil(2 N / R\ :sub:`c`) (H + S), and the smaller value applies.
+  With the I/O port idle the factor 2 N becomes N.
 * A granted request completes within S + 2 H cycles of its CreditGrant. The
   tracker its grant holds may still be draining when the grant is sent, and it
   frees within H.

@@ -124,6 +124,18 @@ module nhn_ingress
   assign offer_fire = offer_valid_q && new_ready_i;
   assign offer_take = offer_valid_q && offer_needs_trk_q;
 
+  // trackers granted to the I/O port, one per class
+  logic                  offer_io;
+  logic [NumClasses-1:0] io_grant_q;
+  logic [NumClasses-1:0] io_grant_free;
+  logic [NumClasses-1:0] io_wait;
+  logic [NumClasses-1:0] io_refused_q;
+  logic                  io_grant;
+  logic                  io_used;
+  logic                  io_late;
+
+  assign offer_io = offer_slot_q >= SlotIdxW'(AgentSlots);
+
   // grant bookkeeping and admission
   logic        [NumClasses-1:0]                 class_ok;
   logic        [NumClasses-1:0]                 class_ok_after_grant;
@@ -251,7 +263,11 @@ module nhn_ingress
       assign slot_bad[slot] = agent_bad[Source];
     end
     assign slot_needs_trk[slot] = IsIo || (slot_req_q[slot].opcode != REQ_EVICT);
-    assign slot_granted[slot] = !IsIo && slot_req_q[slot].granted;
+    if (IsIo) begin : g_io_granted
+      assign slot_granted[slot] = io_grant_free[slot_req_q[slot].qos];
+    end else begin : g_agent_granted
+      assign slot_granted[slot] = slot_req_q[slot].granted;
+    end
     assign slot_offered[slot] = offer_valid_q && (offer_slot_q == SlotIdxW'(slot));
     assign slot_evict_done[slot] = evict_done_i && (evict_done_src_i == src_t'(Source))
         && (evict_done_slot_i == ReqSlotW'(Local));
@@ -287,6 +303,10 @@ module nhn_ingress
       .used_class_i          (agent_class),
       .evict_drop_i          (evict_drop),
       .evict_class_i         (evict_class),
+      .io_wait_i             (io_wait),
+      .io_grant_o            (io_grant),
+      .io_late_i             (io_late),
+      .io_late_class_i       (offer_req_q.qos),
       .grant_class_i         (grant_class),
       .grant_has_o           (grant_has),
       .grant_fire_o          (grant_fire),
@@ -305,6 +325,43 @@ module nhn_ingress
       .trk_drain_count_i     (trk_drain_count_i),
       .class_reserve_i       (class_reserve_i)
   );
+
+  // The I/O port asks for a grant only in a class that was refused a tracker in the last
+  // cycle, taken from a register to keep the margins off the grant choice. An I/O request
+  // offered without its grant still returns the grant when it enters P0. The grant is then
+  // hidden from the other I/O slots of the class while that offer is held.
+  always_comb begin
+    io_wait = '0;
+    for (int unsigned slot = AgentSlots; slot < NumSlots; slot++) begin
+      if (slot_valid_q[slot] && !slot_wait_q[slot] && !slot_offered[slot]) begin
+        io_wait[slot_req_q[slot].qos] = 1'b1;
+      end
+    end
+    io_wait = io_wait & io_refused_q & ~io_grant_q;
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      io_grant_free[cls] = io_grant_q[cls]
+          && !(offer_valid_q && offer_io && (offer_req_q.qos == class_t'(cls)));
+    end
+  end
+
+  assign io_used = offer_fire && offer_io && io_grant_q[offer_req_q.qos];
+  assign io_late = io_used && !offer_granted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_grant_q   <= '0;
+      io_refused_q <= '0;
+    end else begin
+      io_refused_q <= ~class_ok;
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        if (io_grant && (grant_class == class_t'(cls))) begin
+          io_grant_q[cls] <= 1'b1;
+        end else if (io_used && (offer_req_q.qos == class_t'(cls))) begin
+          io_grant_q[cls] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // candidates by class
   slot_mask_t                  candidate;
@@ -691,6 +748,7 @@ module nhn_ingress
   `NHN_ASSERT_KNOWN(a_ingress_valid_known, new_valid_o)
   `NHN_ASSERT_NEVER(a_ingress_retry_granted, retry_owes && slot_granted[retry_slot])
   `NHN_ASSERT_NEVER(a_ingress_retry_io, retry_fire && (retry_slot >= slot_idx_t'(AgentSlots)))
+  `NHN_ASSERT_NEVER(a_ingress_io_grant_twice, io_grant && io_grant_q[grant_class])
   `NHN_ASSERT_NEVER(a_ingress_retry_no_room,
                     retry_rsp_valid_o && !retry_rsp_room_i[retry_rsp_o.agent])
   `NHN_ASSERT_NEVER(a_ingress_retry_offered, retry_fire && load_offer && (sel_slot == retry_slot))

@@ -24,6 +24,11 @@ module nhn_ingress_grant
     input  class_t      [ NumAgents-1:0]                 used_class_i,
     input  logic                                         evict_drop_i,
     input  class_t                                       evict_class_i,
+    // I/O line operations waiting for a tracker, and a grant used by a plain I/O offer
+    input  logic        [NumClasses-1:0]                 io_wait_i,
+    output logic                                         io_grant_o,
+    input  logic                                         io_late_i,
+    input  class_t                                       io_late_class_i,
     // CreditGrant in the class the ingress orders first
     input  class_t                                       grant_class_i,
     output logic        [NumClasses-1:0]                 grant_has_o,
@@ -58,7 +63,7 @@ module nhn_ingress_grant
   agent_t                                        grant_agent;
 
   always_comb begin
-    owed_class_o = '0;
+    owed_class_o = io_wait_i;
     for (int unsigned agent = 0; agent < NumAgents; agent++) begin
       grant_busy_o[agent] = 1'b0;
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
@@ -238,18 +243,24 @@ module nhn_ingress_grant
   // a granted request needs only a free tracker outside the eviction reserve
   assign granted_ok_o = base_granted_q > (margin_t'(offer_take_i) + margin_t'(taken_q));
 
-  // round robin over agents inside a class
+  // Round robin over agents inside a class. The I/O port is never retried, so without a share
+  // of the grants it would starve under saturation. A waiting I/O request takes the next grant
+  // of its class unless the last one went to the I/O port and an agent is owed one, and the
+  // grant stays inside the ingress.
   agent_mask_t [NumClasses-1:0] grant_req;
   agent_mask_t [NumClasses-1:0] grant_gnt;
   agent_t      [NumClasses-1:0] grant_idx;
   logic        [NumClasses-1:0] grant_gnt_valid;
+  logic        [NumClasses-1:0] io_first;
+  logic        [NumClasses-1:0] io_last_q;
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned agent = 0; agent < NumAgents; agent++) begin
         grant_req[cls][agent] = (owed_q[agent][cls] != '0) && grant_rsp_room_i[agent];
       end
-      grant_has_o[cls] = (grant_req[cls] != '0) && grant_ok[cls];
+      io_first[cls] = io_wait_i[cls] && (!io_last_q[cls] || (grant_req[cls] == '0));
+      grant_has_o[cls] = ((grant_req[cls] != '0) || io_wait_i[cls]) && grant_ok[cls];
     end
   end
 
@@ -260,7 +271,7 @@ module nhn_ingress_grant
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .req_i    (grant_req[cls]),
-        .advance_i(grant_fire_o && (grant_class_i == class_t'(cls))),
+        .advance_i(grant_rsp_valid_o && (grant_class_i == class_t'(cls))),
         .gnt_o    (grant_gnt[cls]),
         .idx_o    (grant_idx[cls]),
         .valid_o  (grant_gnt_valid[cls])
@@ -269,6 +280,19 @@ module nhn_ingress_grant
 
   assign grant_fire_o = (grant_has_o != '0);
   assign grant_agent  = grant_idx[grant_class_i];
+  assign io_grant_o   = grant_fire_o && io_first[grant_class_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_last_q <= '0;
+    end else begin
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        if (grant_fire_o && (grant_class_i == class_t'(cls))) begin
+          io_last_q[cls] <= io_grant_o;
+        end
+      end
+    end
+  end
 
   always_comb begin
     grant_rsp_o             = '0;
@@ -277,7 +301,7 @@ module nhn_ingress_grant
     grant_rsp_o.flit.qos    = grant_class_i;
   end
 
-  assign grant_rsp_valid_o = grant_fire_o;
+  assign grant_rsp_valid_o = grant_fire_o && !io_grant_o;
 
   // owed and issued grants
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,10 +313,10 @@ module nhn_ingress_grant
         for (int unsigned cls = 0; cls < NumClasses; cls++) begin
           owed_q[agent][cls] <= owed_q[agent][cls]
               + grant_count_t'(retry_sent_i[agent] && (retry_sent_class_i[agent] == class_t'(cls)))
-              - grant_count_t'(grant_fire_o && (grant_agent == agent_t'(agent))
+              - grant_count_t'(grant_rsp_valid_o && (grant_agent == agent_t'(agent))
                                && (grant_class_i == class_t'(cls)));
           issued_q[agent][cls] <= issued_q[agent][cls]
-              + grant_count_t'(grant_fire_o && (grant_agent == agent_t'(agent))
+              + grant_count_t'(grant_rsp_valid_o && (grant_agent == agent_t'(agent))
                                && (grant_class_i == class_t'(cls)))
               - grant_count_t'(used_i[agent] && (used_class_i[agent] == class_t'(cls)));
         end
@@ -309,6 +333,8 @@ module nhn_ingress_grant
                                    && (offer_class_i == class_t'(cls)));
       reserve_drop[cls] = reserve_drop[cls]
           + count_t'(evict_drop_i && (evict_class_i == class_t'(cls)));
+      reserve_drop[cls] = reserve_drop[cls]
+          + count_t'(io_late_i && (io_late_class_i == class_t'(cls)));
       for (int unsigned agent = 0; agent < NumAgents; agent++) begin
         if (lost_i[agent] && (used_class_i[agent] == class_t'(cls))) begin
           reserve_drop[cls] = reserve_drop[cls] + count_t'(1);

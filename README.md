@@ -249,11 +249,11 @@ Each line names what fails or is missing and why.
   450 MHz in the small build before placement (ingress +178 ps, nhn_rsp_out +672 ps,
   small worst path now the AXI AR output at -410 ps). The large build was not
   synthesized again.
-- Under agent streaming in the large build, I/O line operations are seldom admitted
-  (`large s5_io_same_line` takes 1,000 to 1,500 cycles per I/O burst and runs into
-  its watchdog, `large random_io_bp` seed 8 completes 39 of 50
-  bursts). Most likely every freed tracker goes to an owed CreditGrant, and an I/O
-  operation is never retried, so it never gets a grant of its own.
+- I/O line operations, which are never retried, take a share of the grants of their
+  class once refused a tracker (at most every other grant while an agent is owed
+  one), so they progress under agent streaming. An agent's grant bound inside a
+  class grows from N to 2 N grants of the class while the I/O port is busy. The
+  retry tests check the bound with the I/O port idle.
 - The SymbiYosys proof on the formal build is bounded to 14 cycles from reset, which
   ends before the first snoop. Snoops, retries and the completion and grant bounds
   are checked only by Verilator runs of the proof harness (doc/verification.rst).
