@@ -306,7 +306,6 @@ module nhn_ingress
       .io_wait_i             (io_wait),
       .io_grant_o            (io_grant),
       .io_late_i             (io_late),
-      .io_late_class_i       (offer_req_q.qos),
       .grant_class_i         (grant_class),
       .grant_has_o           (grant_has),
       .grant_fire_o          (grant_fire),
@@ -345,7 +344,7 @@ module nhn_ingress
   end
 
   assign io_used = offer_fire && offer_io && io_grant_q[offer_req_q.qos];
-  assign io_late = io_used && !offer_granted_q;
+  assign io_late = offer_io && io_grant_q[offer_req_q.qos] && !offer_granted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -24,11 +24,10 @@ module nhn_ingress_grant
     input  class_t      [ NumAgents-1:0]                 used_class_i,
     input  logic                                         evict_drop_i,
     input  class_t                                       evict_class_i,
-    // I/O line operations waiting for a tracker, and a grant used by a plain I/O offer
+    // I/O line operations waiting for a tracker, and an I/O offer that carries a grant late
     input  logic        [NumClasses-1:0]                 io_wait_i,
     output logic                                         io_grant_o,
     input  logic                                         io_late_i,
-    input  class_t                                       io_late_class_i,
     // CreditGrant in the class the ingress orders first
     input  class_t                                       grant_class_i,
     output logic        [NumClasses-1:0]                 grant_has_o,
@@ -329,12 +328,10 @@ module nhn_ingress_grant
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      reserve_drop[cls] = count_t'(offer_fire_i && offer_take_i && offer_granted_i
+      reserve_drop[cls] = count_t'(offer_fire_i && offer_take_i && (offer_granted_i || io_late_i)
                                    && (offer_class_i == class_t'(cls)));
       reserve_drop[cls] = reserve_drop[cls]
           + count_t'(evict_drop_i && (evict_class_i == class_t'(cls)));
-      reserve_drop[cls] = reserve_drop[cls]
-          + count_t'(io_late_i && (io_late_class_i == class_t'(cls)));
       for (int unsigned agent = 0; agent < NumAgents; agent++) begin
         if (lost_i[agent] && (used_class_i[agent] == class_t'(cls))) begin
           reserve_drop[cls] = reserve_drop[cls] + count_t'(1);

@@ -248,7 +248,8 @@ Each line names what fails or is missing and why.
   margins registered, RetryAck and CreditGrant queue writes registered) and meets
   450 MHz in the small build before placement (ingress +178 ps, nhn_rsp_out +672 ps,
   small worst path now the AXI AR output at -410 ps). The large build was not
-  synthesized again.
+  synthesized again. The I/O grant share below was not re-timed in its final form
+  (dv/known_issues.txt).
 - I/O line operations, which are never retried, take a share of the grants of their
   class once refused a tracker (at most every other grant while an agent is owed
   one), so they progress under agent streaming. An agent's grant bound inside a
