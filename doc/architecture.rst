@@ -73,27 +73,30 @@ and acts on nothing else.
    * - Stage
      - Cycle after acceptance
      - Work
+   * - Ingress
+     - 0 to 1
+     - request written to its slot at 0, admission and offer choice at 1
    * - P0
-     - 1
+     - 2
      - arbitration, tracker allocation, SF read issued to the bank
    * - P1
-     - 2
+     - 3
      - macro read, line and set compare against every live tracker
    * - P2
-     - 3
+     - 4
      - macro output and hazard result registered
    * - P3
-     - 4
+     - 5
      - tag compare, state decode, victim choice, decision, eviction tracker taken
        (highest free index)
    * - P4
-     - 5
+     - 6
      - decision to the trackers, AR and snoop requests, final SF entry posted to
        the bank write buffer, tracker-less Evict Comp
 
 AR valid and SNP valid reach the ports in the P4 cycle when their queues are
 empty, so an unloaded filter miss reaches AR, and a filter hit reaches snoop
-issue, 5 cycles after acceptance. The memory port loads its AR register from the
+issue, 6 cycles after acceptance. The memory port loads its AR register from the
 P3 decision for this reason, so the AR channel is driven from flops.
 
 A pass decides once and writes once. There is no SF update after snoop
@@ -231,15 +234,43 @@ reserve keeps the reserve from idling while evictions are running.
 
 A request that fails the rule, and an Evict that must chain when no tracker is
 free, is answered with RetryAck and leaves its slot. The ingress then owes that
-agent one grant of the request's class. Grants are chosen by the same class
-order as requests, round robin over agents within a class, and at most one
-RetryAck and one CreditGrant leave the ingress per cycle. Requests and grants
-keep separate ages, because an Evict or a new request of a class entering the
-pipeline says nothing about how long that class has owed a grant. Promoted
-classes take turns through a pointer that moves past each promoted class served,
-so a low aging threshold on one class cannot hold off another promoted class. Each agent has a
-two-entry RetryAck queue and a two-entry CreditGrant queue in ``nhn_rsp_out``,
-and the ingress sends only while the queue has room.
+agent one grant of the request's class from the cycle its RetryAck leaves on
+RSP_OUT, so a CreditGrant never overtakes the RetryAck it answers, although the
+two wait in separate queues. Grants are chosen by the same class order as
+requests, round robin over agents within a class, and at most one RetryAck and
+one CreditGrant leave the ingress per cycle. Requests and grants keep separate
+ages, because an Evict or a new request of a class entering the pipeline says
+nothing about how long that class has owed a grant. Promoted classes take turns
+through a pointer that moves past each promoted class served, so a low aging
+threshold on one class cannot hold off another promoted class.
+
+I/O line operations are never retried, so under saturation they would hold no
+grant while every freed tracker went to an owed CreditGrant, and the I/O port
+would wait indefinitely. The grant choice of each class therefore also serves
+the I/O port. It asks for a grant while an I/O request of that class waits in an
+idle slot, the class was refused a tracker in the previous cycle, and no I/O
+grant of that class is outstanding. It goes ahead of the agents unless it took
+the previous grant of that class, which gives it at most every other grant under
+contention. Its grant reserves a tracker exactly as a CreditGrant does, but it
+sets a flag per class in the ingress instead of going to RSP_OUT, and the agent
+round robin does not move. While the flag is set, a waiting I/O slot of that
+class is admitted as a granted request. The flag is hidden while an I/O request
+of that class sits in the offer register, so that two I/O requests never use one
+grant. An I/O request that was offered without the grant, because the grant was
+issued in the same cycle as the offer, returns the reservation when it enters
+P0. The refusal is taken from a register and the request is built from registers
+only, so the admission cone is unchanged. Without the refusal term the I/O port
+took grants it did not need, each holding a tracker and a grant cycle, and the
+backpressured I/O test in the small build completed fewer bursts.
+
+RetryAcks take turns over the slots. With a fixed order, agents on low slots
+that were refused and sent again at once kept the RetryAck from the others,
+whose grants then stayed unused and held trackers, and the large build's
+streaming rate over four classes fell to half. Each agent has a two-entry
+RetryAck queue and a two-entry CreditGrant queue in ``nhn_rsp_out``. Both are
+written from a register a cycle after the ingress decides, and the room reported
+to the ingress counts that write, so the ingress sends only while the queue has
+room.
 
 An issued grant holds a tracker until its granted request takes one. The rule
 counts these held grants as taken trackers. A grant may also be backed by a
@@ -249,6 +280,31 @@ idle for the whole resend and kept the large build's streaming rate below its
 target. A new request takes a free tracker only beyond the grants that draining
 trackers do not cover. A granted request needs only a free tracker outside the
 eviction reserve, and it waits in its slot until one is free.
+
+Admission is pipelined so that neither the REQ inputs nor a tracker count
+reaches the offer choice in the cycle it changes.
+
+#. A request is written into its slot in the cycle it arrives. It can be offered
+   from the next cycle, and class demand counts the slots from then on.
+#. Each class's margin is computed and registered: the free trackers less the
+   eviction need, the shortfall of the other classes and the held grants not
+   backed by draining trackers. The free, eviction and draining counts are
+   taken in that cycle. The per-class counts, which only set the shortfalls,
+   are taken from a register a cycle older, with the tracker that P0 took in
+   that cycle added to its class.
+#. The offer and grant choice compares the registered margins with a small
+   number made of the tracker P0 took in the last cycle, the grant sent in the
+   last cycle, the offer now in the register and, when a grant goes out in the
+   same cycle, that grant.
+
+A tracker that frees is seen a cycle later than in a single-cycle rule, which
+only delays admission. A grant reservation that drops in the last cycle is still
+counted, which is safe for the same reason. A class's shortfall may be one short
+for a cycle after a tracker of that class frees, which can delay the class by a
+cycle but never touches the eviction reserve. A tracker taken at P4 in the
+decision cycle is not seen. For an eviction this leaves the rule unchanged,
+because the free count and the live evictions both miss it. A chained Evict may
+take any free tracker and is not held to the rule.
 
 P0 takes the lowest free tracker and P3 the highest, and both can allocate in
 one cycle. While a pass is in P3, P0 admits a new request only if one more
@@ -518,7 +574,7 @@ allocation to free.
      - Result
    * - Miss latency
      - acceptance to AR or snoop issue
-     - 5 cycles (limit 6)
+     - 6 cycles (limit 6)
    * - Tracker time per streaming miss
      - 5 to AR, 120 memory, 1 second beat, 1 DAT_OUT, 3 CompAck round trip, 1 free
      - 131 cycles

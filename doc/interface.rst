@@ -797,20 +797,35 @@ Retry and credit grants
 
 Classes are chosen highest first, round robin inside a class. A request refused
 for lack of a tracker receives RetryAck with its ``txn_id`` and class, and the
-home owes that agent a grant for that class. Grants are sent as CreditGrant with
+home owes that agent a grant for that class. At most one RetryAck is sent per
+cycle, in turn over the request slots, so a refused request whose agent has room
+in its RetryAck queue waits for at most one RetryAck per other slot. Grants are sent as CreditGrant with
 the class when a tracker can be given to it, round robin over the agents owed a
 grant of that class. The agent resends the request with ``granted`` set. A
 granted request is never refused again, so no requester is retried twice for one
 grant. An agent must never resend a retried request without a CreditGrant, and
 each resend uses exactly one grant of its class. CreditGrant carries only the
-class, so the agent may use it for any retried request of that class.
+class, so the agent may use it for any retried request of that class. The grant
+is owed from the cycle the RetryAck is sent on RSP_OUT, so an agent never
+receives a CreditGrant of a class before the RetryAck of that class that it
+answers.
 
 A grant holds a tracker from its issue until the granted request takes one, and
 the granted request waits in its slot if that tracker has not freed yet. An
 Evict that cannot complete without a tracker and finds none free is retried in
 the same way. A request with ``granted`` set for which no grant of its class is
-outstanding is dropped and logged as ``ERR_NO_CREDIT``. I/O line operations are
-never retried. They wait in the I/O slots until a tracker can be given.
+outstanding is dropped and logged as ``ERR_NO_CREDIT``.
+
+I/O line operations are never retried. They wait in the I/O slots, and the I/O
+port is owed a grant in each class in which one of its requests waits after
+being refused a tracker. It takes the next grant of that class, unless the
+previous grant of that class went to the I/O port and an agent is owed one. Its
+grant is kept inside the home rather than sent on RSP_OUT, holds a tracker like
+any other until a waiting I/O request of that class takes one, and at most one
+such grant per class is outstanding. An I/O request that enters the pipeline
+without the grant still ends it. A refused I/O request therefore has a grant of
+its class issued to the I/O port within 2 G\ :sub:`c` (defined below) of its
+refusal, or of the use of the previous I/O grant of that class.
 
 Reservations and aging
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -876,11 +891,13 @@ RSP_OUT and DAT_OUT traffic and resends within S.
 * A class with R\ :sub:`c` of at least 1 receives at least R\ :sub:`c` grants in
   every 2 (H + S) cycles in which it owes grants, whatever the load of the other
   classes and whatever T\ :sub:`c`.
-* Inside a class the agents owed a grant are served round robin, so an agent's
-  oldest owed grant of class c follows at most N - 1 grants of class c to other
-  agents. It is therefore issued within B\ :sub:`c` = N G\ :sub:`c` cycles. When
-  R\ :sub:`c` is at least 1, B\ :sub:`c` is also at most
-  2 ceil(N / R\ :sub:`c`) (H + S), and the smaller value applies.
+* Inside a class the agents owed a grant are served round robin, and no two
+  grants in a row go to the I/O port while an agent is owed one. An agent's
+  oldest owed grant of class c therefore follows at most N - 1 grants of class
+  c to other agents and N to the I/O port, and is issued within B\ :sub:`c` =
+  2 N G\ :sub:`c` cycles. When R\ :sub:`c` is at least 1, B\ :sub:`c` is also
+  at most 2 ceil(2 N / R\ :sub:`c`) (H + S), and the smaller value applies.
+  With the I/O port idle the factor 2 N becomes N.
 * A granted request completes within S + 2 H cycles of its CreditGrant. The
   tracker its grant holds may still be draining when the grant is sent, and it
   frees within H.

@@ -39,6 +39,8 @@ module nhn_ingress
     output logic                                 retry_rsp_valid_o,
     output rspo_req_t                            retry_rsp_o,
     input  agent_mask_t                          retry_rsp_room_i,
+    input  agent_mask_t                          retry_sent_i,
+    input  class_t      [ NumAgents-1:0]         retry_sent_class_i,
     output logic                                 grant_rsp_valid_o,
     output rspo_req_t                            grant_rsp_o,
     input  agent_mask_t                          grant_rsp_room_i,
@@ -121,6 +123,18 @@ module nhn_ingress
 
   assign offer_fire = offer_valid_q && new_ready_i;
   assign offer_take = offer_valid_q && offer_needs_trk_q;
+
+  // trackers granted to the I/O port, one per class
+  logic                  offer_io;
+  logic [NumClasses-1:0] io_grant_q;
+  logic [NumClasses-1:0] io_grant_free;
+  logic [NumClasses-1:0] io_wait;
+  logic [NumClasses-1:0] io_refused_q;
+  logic                  io_grant;
+  logic                  io_used;
+  logic                  io_late;
+
+  assign offer_io = offer_slot_q >= SlotIdxW'(AgentSlots);
 
   // grant bookkeeping and admission
   logic        [NumClasses-1:0]                 class_ok;
@@ -246,10 +260,14 @@ module nhn_ingress
     if (IsIo) begin : g_io_bad
       assign slot_bad[slot] = 1'b0;
     end else begin : g_agent_bad
-      assign slot_bad[slot] = slot_arrive[slot] ? agent_bad[Source] : slot_bad_q[slot];
+      assign slot_bad[slot] = agent_bad[Source];
     end
-    assign slot_needs_trk[slot] = IsIo || (slot_req[slot].opcode != REQ_EVICT);
-    assign slot_granted[slot] = !IsIo && slot_req[slot].granted;
+    assign slot_needs_trk[slot] = IsIo || (slot_req_q[slot].opcode != REQ_EVICT);
+    if (IsIo) begin : g_io_granted
+      assign slot_granted[slot] = io_grant_free[slot_req_q[slot].qos];
+    end else begin : g_agent_granted
+      assign slot_granted[slot] = slot_req_q[slot].granted;
+    end
     assign slot_offered[slot] = offer_valid_q && (offer_slot_q == SlotIdxW'(slot));
     assign slot_evict_done[slot] = evict_done_i && (evict_done_src_i == src_t'(Source))
         && (evict_done_slot_i == ReqSlotW'(Local));
@@ -260,8 +278,8 @@ module nhn_ingress
     evict_drop  = 1'b0;
     evict_class = '0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      if ((slot_valid_q[slot] || slot_arrive[slot]) && slot_needs_trk[slot] && !slot_bad[slot]) begin
-        slot_demand[slot_req[slot].qos] = 1'b1;
+      if (slot_valid_q[slot] && slot_needs_trk[slot] && !slot_bad_q[slot]) begin
+        slot_demand[slot_req_q[slot].qos] = 1'b1;
       end
       if (slot_evict_done[slot] && !evict_bounce_i && slot_granted[slot]) begin
         evict_drop  = 1'b1;
@@ -278,14 +296,16 @@ module nhn_ingress
       .offer_granted_i       (offer_granted_q),
       .offer_class_i         (offer_req_q.qos),
       .offer_fire_i          (offer_fire),
-      .retry_owes_i          (retry_owes),
-      .retry_agent_i         (retry_rsp_o.agent),
-      .retry_class_i         (retry_rsp_o.flit.qos),
+      .retry_sent_i          (retry_sent_i),
+      .retry_sent_class_i    (retry_sent_class_i),
       .used_i                (agent_grant_used),
       .lost_i                (agent_grant_lost),
       .used_class_i          (agent_class),
       .evict_drop_i          (evict_drop),
       .evict_class_i         (evict_class),
+      .io_wait_i             (io_wait),
+      .io_grant_o            (io_grant),
+      .io_late_i             (io_late),
       .grant_class_i         (grant_class),
       .grant_has_o           (grant_has),
       .grant_fire_o          (grant_fire),
@@ -305,6 +325,43 @@ module nhn_ingress
       .class_reserve_i       (class_reserve_i)
   );
 
+  // The I/O port asks for a grant only in a class that was refused a tracker in the last
+  // cycle, taken from a register to keep the margins off the grant choice. An I/O request
+  // offered without its grant still returns the grant when it enters P0. The grant is then
+  // hidden from the other I/O slots of the class while that offer is held.
+  always_comb begin
+    io_wait = '0;
+    for (int unsigned slot = AgentSlots; slot < NumSlots; slot++) begin
+      if (slot_valid_q[slot] && !slot_wait_q[slot] && !slot_offered[slot]) begin
+        io_wait[slot_req_q[slot].qos] = 1'b1;
+      end
+    end
+    io_wait = io_wait & io_refused_q & ~io_grant_q;
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      io_grant_free[cls] = io_grant_q[cls]
+          && !(offer_valid_q && offer_io && (offer_req_q.qos == class_t'(cls)));
+    end
+  end
+
+  assign io_used = offer_fire && offer_io && io_grant_q[offer_req_q.qos];
+  assign io_late = offer_io && io_grant_q[offer_req_q.qos] && !offer_granted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_grant_q   <= '0;
+      io_refused_q <= '0;
+    end else begin
+      io_refused_q <= ~class_ok;
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        if (io_grant && (grant_class == class_t'(cls))) begin
+          io_grant_q[cls] <= 1'b1;
+        end else if (io_used && (offer_req_q.qos == class_t'(cls))) begin
+          io_grant_q[cls] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // candidates by class
   slot_mask_t                  candidate;
   slot_mask_t [NumClasses-1:0] class_candidate;
@@ -312,25 +369,27 @@ module nhn_ingress
   slot_mask_t                  slot_idle;
   logic                        admit;
 
+  // A request is offered from the cycle after it arrives, so the REQ inputs reach only the
+  // slot registers and never the admission and offer choice.
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       slot_idle[slot] = slot_valid_q[slot] && !slot_wait_q[slot] && !slot_offered[slot];
-      if (slot_bad[slot]) begin
+      if (slot_bad_q[slot]) begin
         admit = 1'b0;
       end else if (!slot_needs_trk[slot]) begin
         admit = !slot_bounce_q[slot];
       end else if (slot_granted[slot]) begin
         admit = granted_ok;
       end else if (grant_fire) begin
-        admit = class_ok_after_grant[slot_req[slot].qos];
+        admit = class_ok_after_grant[slot_req_q[slot].qos];
       end else begin
-        admit = class_ok[slot_req[slot].qos];
+        admit = class_ok[slot_req_q[slot].qos];
       end
-      candidate[slot] = (slot_idle[slot] || slot_arrive[slot]) && admit;
+      candidate[slot] = slot_idle[slot] && admit;
     end
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-        class_candidate[cls][slot] = candidate[slot] && (slot_req[slot].qos == class_t'(cls));
+        class_candidate[cls][slot] = candidate[slot] && (slot_req_q[slot].qos == class_t'(cls));
       end
       offer_has[cls] = (class_candidate[cls] != '0);
     end
@@ -384,16 +443,21 @@ module nhn_ingress
     end
   end
 
-  always_comb begin
-    retry_slot = '0;
-    for (int slot = NumSlots - 1; slot >= 0; slot--) begin
-      if (retry_cand[slot]) begin
-        retry_slot = slot_idx_t'(slot);
-      end
-    end
-  end
+  // Retries take turns over the slots. A fixed order lets the low agents, refused and
+  // sending again at once, keep the RetryAck from the others, whose grants then wait.
+  slot_mask_t retry_gnt;
 
-  assign retry_fire = (retry_cand != '0);
+  nhn_rr_arb #(
+      .Width(NumSlots)
+  ) u_retry_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (retry_cand),
+      .advance_i(retry_fire),
+      .gnt_o    (retry_gnt),
+      .idx_o    (retry_slot),
+      .valid_o  (retry_fire)
+  );
 
   always_comb begin
     retry_rsp_o             = '0;
@@ -504,7 +568,7 @@ module nhn_ingress
     end else if (load_offer) begin
       offer_valid_q     <= 1'b1;
       offer_slot_q      <= sel_slot;
-      offer_req_q       <= slot_req[sel_slot];
+      offer_req_q       <= slot_req_q[sel_slot];
       offer_needs_trk_q <= slot_needs_trk[sel_slot];
       offer_granted_q   <= slot_granted[sel_slot];
     end else if (!keep_offer) begin
@@ -668,7 +732,7 @@ module nhn_ingress
 
   logic unused_arb;
 
-  assign unused_arb = ^{class_gnt, class_gnt_valid, io_req_i.src};
+  assign unused_arb = ^{class_gnt, class_gnt_valid, retry_gnt, io_req_i.src};
 
   // checks
   `NHN_ASSERT(a_ingress_offer_live,
@@ -683,6 +747,7 @@ module nhn_ingress
   `NHN_ASSERT_KNOWN(a_ingress_valid_known, new_valid_o)
   `NHN_ASSERT_NEVER(a_ingress_retry_granted, retry_owes && slot_granted[retry_slot])
   `NHN_ASSERT_NEVER(a_ingress_retry_io, retry_fire && (retry_slot >= slot_idx_t'(AgentSlots)))
+  `NHN_ASSERT_NEVER(a_ingress_io_grant_twice, io_grant && io_grant_q[grant_class])
   `NHN_ASSERT_NEVER(a_ingress_retry_no_room,
                     retry_rsp_valid_o && !retry_rsp_room_i[retry_rsp_o.agent])
   `NHN_ASSERT_NEVER(a_ingress_retry_offered, retry_fire && load_offer && (sel_slot == retry_slot))

@@ -163,14 +163,14 @@ miss back-invalidates and every fill sends an Evict.
 | figure | large | small | requirement |
 |---|---|---|---|
 | SF storage, bits per tracked line (configuration) | 39.00 | 39.00 | at most 40 |
-| latency, acceptance to AR for a filter miss | 5 cycles | 5 cycles | at most 6 |
-| latency, acceptance to SNP for a filter hit | 5 cycles | 5 cycles | at most 6 |
-| streaming ReadShared, empty caches (all four variants) | 0.462 | 0.115 | 0.45 / 0.11 |
-| streaming ReadShared, SF full, seq c1 | 0.457 | 0.111 | 0.45 / 0.11 |
-| streaming ReadShared, SF full, seq c4 | 0.456 | 0.115 | 0.45 / 0.11 |
-| streaming ReadShared, SF full, rand c1 | 0.457 | 0.115 | 0.45 / 0.11 |
-| streaming ReadShared, SF full, rand c4 | 0.457 | 0.114 | 0.45 / 0.11 |
-| write-back streaming (no requirement) | 0.387, 63 writes in flight | 0.119, 16 in flight | |
+| latency, acceptance to AR for a filter miss | 6 cycles | 6 cycles | at most 6 |
+| latency, acceptance to SNP for a filter hit | 6 cycles | 6 cycles | at most 6 |
+| streaming ReadShared, empty caches (all four variants) | 0.458 | 0.113 | 0.45 / 0.11 |
+| streaming ReadShared, SF full, seq c1 | 0.453 | 0.111 | 0.45 / 0.11 |
+| streaming ReadShared, SF full, seq c4 | 0.452 | 0.111 | 0.45 / 0.11 |
+| streaming ReadShared, SF full, rand c1 | 0.453 | 0.112 | 0.45 / 0.11 |
+| streaming ReadShared, SF full, rand c4 | 0.453 | 0.114 | 0.45 / 0.11 |
+| write-back streaming (no requirement) | 0.388, 64 writes in flight | 0.120, 16 in flight | |
 
 The I/O port is measured in its unit testbench against a home model, as line
 operations sent per cycle (`RESULT` lines of the `io_port/rate_*` and `io_port/bw_*`
@@ -315,12 +315,11 @@ Each line names what fails or is missing and why.
   to -872 ps elsewhere (table above). Paths from the R ID input through the R route
   lookup into the DAT_OUT flit, the atomic unit and RREADY (-499 to -11 ps) remain,
   because the R cut-through routes a beat in its own cycle.
-- With granted resends arriving back to back from one class alone, the free trackers
-  drop one below the eviction reserve with no eviction live (`large retry_starve_prompt`):
-  a granted request waiting in the offer register is still counted as backed by a
-  draining tracker although it takes a free one. A fix that leaves that grant out of
-  the backing passed the retry tests, but with it `small random_io_bp` seed 8 saw a
-  CreditGrant with no grant owed, so it is held back.
+- I/O line operations, which are never retried, take a share of the grants of their
+  class once refused a tracker (at most every other grant while an agent is owed
+  one), so they progress under agent streaming. An agent's grant bound inside a
+  class grows from N to 2 N grants of the class while the I/O port is busy. The
+  retry tests check the bound with the I/O port idle.
 - The SymbiYosys proof on the formal build is bounded to 14 cycles from reset, which
   ends before the first snoop. Snoops, retries and the completion and grant bounds
   are checked only by Verilator runs of the proof harness (doc/verification.rst).
