@@ -1218,8 +1218,9 @@ Errors
      - flit sent without a credit, or a request with ``granted`` set and no grant outstanding
      - flit dropped
    * - 2 ``ERR_BAD_OPCODE``
-     - undefined request opcode
-     - error completion (Comp with ``err``), no state change
+     - undefined request, RSP_IN or DAT_IN opcode
+     - error completion (Comp with ``err``) for a request, no state change, and an
+       RSP_IN or DAT_IN flit is dropped
    * - 3 ``ERR_MISALIGNED``
      - atomic not 8-byte aligned
      - error completion, no state change

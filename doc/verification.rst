@@ -82,9 +82,9 @@ Results
      - pass
    * - ``cover`` task, first CompData to an agent
      - smtbmc with bitwuzla
-     - 12 cycles
-     - 136 s
-     - reached at cycle 11
+     - 14 cycles
+     - 79 s
+     - reached at cycle 12
    * - Verilator run of the harness, concurrent assertions
      - random choices, seeds 1 and 2
      - 200,000 cycles each
@@ -94,8 +94,8 @@ Results
 The two proof tasks run side by side, and ``make formal`` took 172 s in all on an
 8-core machine shared with other builds.
 
-The proof is bounded and shallow. The first CompData reaches an agent 11 cycles after
-reset and the first CompAck at 13. A cover run found no snoop within 13 cycles,
+The proof is bounded and shallow. The first CompData reaches an agent 12 cycles after
+reset, one cycle later than before the REQ input was registered in the ingress. A cover run found no snoop within 13 cycles,
 because a snoop needs a line that an earlier transaction has granted, so the bounded
 proof of ``included``, ``one_active`` and ``no_error`` covers only the
 first read transactions, and the two bounds are longer than the depth and are not

@@ -6,7 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 14
 cover: mode cover
-cover: depth 12
+cover: depth 14
 cover: vcd off
 multiclock off
 
