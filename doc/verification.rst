@@ -78,30 +78,30 @@ Results
    * - ``bmc`` task, all five properties
      - smtbmc with bitwuzla
      - 14 cycles from reset
-     - 128 s
+     - 58 s
      - pass
    * - ``cover`` task, first CompData to an agent
      - smtbmc with bitwuzla
      - 14 cycles
-     - 79 s
+     - 72 s
      - reached at cycle 12
    * - Verilator run of the harness, concurrent assertions
      - random choices, seeds 1 and 2
      - 200,000 cycles each
-     - 31 s to build, 5 s per run
-     - pass, longest completion 97 cycles, longest wait for a grant 16 cycles
+     - built and run within the step
+     - pass, longest completion 89 cycles, longest wait for a grant 18 cycles
 
-The two proof tasks run side by side, and ``make formal`` took 172 s in all on an
-8-core machine shared with other builds.
+The two proof tasks run side by side, and ``make formal`` took 98 s in all in the
+``.ci/run`` whose figures the coverage section gives.
 
 The proof is bounded and shallow. The first CompData reaches an agent 12 cycles after
-reset, one cycle later than before the REQ input was registered in the ingress. A cover run found no snoop within 13 cycles,
-because a snoop needs a line that an earlier transaction has granted, so the bounded
+reset, one cycle later than before the REQ input was registered in the ingress. A
+cover run found no snoop within 13 cycles, because a snoop needs a line that an earlier transaction has granted, so the bounded
 proof of ``included``, ``one_active`` and ``no_error`` covers only the
 first read transactions, and the two bounds are longer than the depth and are not
 reached by it. Deeper traces, snoops, retries, grants and both bounds are checked
 only by the Verilator runs, which issue about 30,000 requests, 10,000 snoops and
-3,500 retries per seed. No unbounded proof (k-induction or PDR) was attempted.
+5,000 retries per seed. No unbounded proof (k-induction or PDR) was attempted.
 
 Coverage
 --------
@@ -147,12 +147,13 @@ The test plan's cover points are SVA cover properties in
 Results
 ~~~~~~~
 
-The figures below merge every test of the plan in both builds, the unit benches of
-both builds and the I/O port unit benches with the slot cover points, all run with
-the flags of ``make coverage`` on the same RTL. The coverage benches are built with
+The figures below are those of ``make coverage`` in a ``.ci/run`` on a fresh clone. They
+merge the data of 274 of the 277 tests of the plan, unit benches included. The three
+tests that fail as listed known issues (``io_qos_class`` in both builds and
+``random_mix`` seed 12 in the large build) leave no data. The benches are built with
 ``--output-split-cfuncs 1000`` and ``OPT_SLOW=-O0``, because without them the coverage
-registration function of the large testbench alone did not compile within 90 minutes. Exclusions
-and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 points).
+registration function of the large testbench alone did not compile within 90 minutes.
+Exclusions and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 points).
 
 .. list-table::
    :header-rows: 1
@@ -163,13 +164,13 @@ and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 points).
      - Figure
      - Goal
    * - Lines
-     - 2163
-     - 2163
+     - 2303
+     - 2303
      - 100.0%
      - 90%
    * - Branches
-     - 1868
-     - 1869
+     - 1929
+     - 1930
      - 99.9%
      - 90%
 

@@ -128,28 +128,24 @@ the tail of its compile log. Each step prints its wall-clock time, its CPU time 
 the size of build/, and a step that fails on a full disk says so.
 
 The step times below were measured with
-`env -i PATH=$PATH HOME=$(mktemp -d) CI=true bash .ci/run` on a fresh clone, on an
-8-core machine shared with other synthesis and simulation runs (load average 13 to 37
-throughout), once with four jobs and once with `CI_JOBS=2`. Wall-clock times on that
-machine are several times what the CPU time would take on idle cores, so the CPU time
-of each step is given where it was recorded.
+`env -i PATH=$PATH HOME=$(mktemp -d) CI=true bash .ci/run` on a fresh clone, with four
+jobs on an 8-core machine running one synthesis job beside it. The run passed in
+1,232 s, and build/ peaked at about 1.46 GB.
 
-| step | four jobs, wall-clock | two jobs, wall-clock | two jobs, CPU |
-|---|---|---|---|
-| lint | 130 s | 455 s | 60 s |
-| elab | 99 s | 243 s | 42 s |
-| test | 2,306 s | 2,442 s | 1,701 s |
-| coverage | 51 s | 19 s | 11 s |
-| mutants (40 rows) | 1,693 s | 1,101 s | 1,785 s |
-| formal | 141 s | 98 s | 186 s |
-| whole run | 4,421 s | 4,360 s | |
+| step | wall-clock | CPU |
+|---|---|---|
+| lint | 46 s | 59 s |
+| elab | 43 s | 54 s |
+| test (277 tests, 274 pass, 3 fail as listed known issues) | 428 s | 2,407 s |
+| coverage | 15 s | 15 s |
+| mutants (40 CI rows, all killed) | 601 s | 2,087 s |
+| formal | 98 s | 215 s |
 
-The half-hour aim was not shown on this machine. The CPU time of the test step alone
-would take about 14 minutes on two idle cores. With four jobs, build/ peaked at about
-1.45 GB (du every 20 s) while four mutants of the small bench were being compiled.
-Most mutants took 10 s to 200 s, but M21, M23 and M27 took 925 s to 1,154 s, almost
-all of it C++ compilation, so most of their bench's C++ missed in ccache. Why these
-faults change so many of the generated files was not examined.
+On two idle cores the CPU time alone would come to about 40 minutes, past the
+half-hour aim. Most mutants take 10 s to 70 s, but M21, M23 and M27 take about 440 s
+each, almost all of it C++ compilation, because their faults change most of the
+generated C++ of their bench and miss in ccache. Why these faults change so many of
+the generated files was not examined.
 
 ## Measured results
 
@@ -170,7 +166,7 @@ miss back-invalidates and every fill sends an Evict.
 | streaming ReadShared, SF full, seq c4 | 0.452 | 0.111 | 0.45 / 0.11 |
 | streaming ReadShared, SF full, rand c1 | 0.453 | 0.112 | 0.45 / 0.11 |
 | streaming ReadShared, SF full, rand c4 | 0.453 | 0.114 | 0.45 / 0.11 |
-| write-back streaming (no requirement) | 0.388, 64 writes in flight | 0.120, 16 in flight | |
+| write-back streaming (no requirement) | 0.357, 64 writes in flight | 0.119, 16 in flight | |
 
 The I/O port is measured in its unit testbench against a home model, as line
 operations sent per cycle (`RESULT` lines of the `io_port/rate_*` and `io_port/bw_*`
@@ -193,7 +189,7 @@ almost no margin.
 
 The I/O port's line bandwidth at the top level, with bursts of four lines on 16 IDs
 against the 120-cycle memory, is printed by `make test` (`io_bandwidth`): 0.051 lines
-per cycle for reads and 0.050 for writes in the large build, 0.022 and 0.022 in the
+per cycle for reads and 0.049 for writes in the large build, 0.022 and 0.021 in the
 small build. The line slots bound it (see the known issues).
 
 dv/mutants.tsv holds rows M01 to M45. M04 and M08 left the table because the atomic unit
@@ -237,23 +233,26 @@ time, the small build about 25 minutes in all.
 
 | figure (`make synth`) | large, before the timing changes | small, with the timing changes | requirement |
 |---|---|---|---|
-| standard cells | 864,674 | 211,319 | |
-| standard-cell area | 99,489 um^2 | 27,393 um^2 | |
+| standard cells | 864,674 | 210,026 | |
+| standard-cell area | 99,489 um^2 | 27,231 um^2 | |
 | macros | 64 fakeram7_2048x39, 6 fakeregfile_32x46 | 8 fakeram7_2048x39 | |
 | macro area | 217,380 um^2 | 27,096 um^2 | |
 | SF bits per tracked line (netlist macros) | 39.00 | 39.00 | at most 40 |
-| buffers added on high-fanout nets | 68,285 | 17,728 | |
-| worst slack at 2,222 ps | -2,405 ps | +150 ps | 0 or more |
-| total negative slack | -10,310,087 ps | 0 ps | 0 |
-| failing endpoints | 17,358 | 0 | 0 |
+| buffers added on high-fanout nets | 68,285 | 17,340 | |
+| worst slack at 2,222 ps | -2,405 ps | -145 ps | 0 or more |
+| total negative slack | -10,310,087 ps | -819 ps | 0 |
+| failing endpoints | 17,358 | 13 | 0 |
 
 Both columns contain every unit. The large column is the design before the timing
 changes: the registered REQ input and admission margins in the ingress, RetryAck and
 CreditGrant written to their queues from a register, deferred reads and stored snoops
 offered from registers in the trackers, the AR channel driven from a register loaded
 at the P3 decision, and staged write requests and forwarded data in the memory port
-and data path. The small column includes them. The large build with these changes has
-not been measured yet.
+and data path. The small column is the shipped design with all of them. Its 13
+failing endpoints are the grant reservation registers of nhn_ingress_grant (worst
+-145 ps), reached from a tracker's state through the request pipeline's P0 ready and
+the drop of a granted reservation. The large build with these changes has not been
+measured.
 
 Failing endpoints of the large build before the timing changes, by unit:
 
@@ -292,53 +291,62 @@ placement. Neither the reduced package nor the layout exists yet.
 
 Each line names what fails or is missing and why.
 
-- A second request to a line from one agent is tested at top level behind a held
-  CompAck and behind an Evict whose Comp waits in RSP_OUT. It is missed when the first
-  request waits for its CompAck while the agent has any CompAck buffered in RSP_IN. The
-  request-pipeline unit bench ties the new hazard inputs off, so it never sees a
-  refusal. `second_req_ack_buffered` sends the CompAck of another line from 16 cycles
-  before to 16 cycles after the second request; in both builds the check missed it only
-  with that CompAck one cycle after the request, which the specification allows. An
-  atomic counts as outstanding for as long as its tracker is busy, so a legal request
-  sent right after its CompData could be refused. `second_req_after_atomic` sends one a
-  cycle after CompData in 24 cases (AW free, AW held, and AW held with every
-  write-tracking entry taken) and saw no refusal in either build. With the table full,
-  CompData waits for the write entry, so no test reaches a tracker that outlives its
-  CompData.
+- `io_qos_class` fails in both builds. With one tracker reserved for one class and an
+  I/O line operation of each class waiting, the operations are admitted in the order
+  3, 2, 1, 0 instead of the reserved class first. The I/O port's share of the grants
+  of a class, which lets its line operations progress under agent streaming, is taken
+  without regard to the class reservation.
+- `random_mix` seed 12 fails in the large build (seed 11 and the small build pass,
+  and seeds 13 to 15 were also run and pass). A ReadUnique served from memory after
+  an atomic on the same line is reported stale by the reference model at cycle
+  32358, and so are the copies made from it later. Whether the design or the atomic
+  part of the reference model is at fault is not known yet. The test is new, and the
+  reference model was loosened for it to accept an atomic result computed from any
+  value the line may still hold.
+- Setup timing at 450 MHz before placement fails in the small build by -145 ps at 13
+  endpoints, the grant reservation registers of nhn_ingress_grant, reached from a
+  tracker's state through the request pipeline's P0 ready (`make synth`). The large
+  build with the timing changes has not been measured. Before them it failed by
+  -2,405 ps at 17,358 endpoints. Two of its paths were not worked on: the R cut-through
+  routes a beat in its own cycle, so `m_axi_rid_i` reaches the atomic unit (-499 ps),
+  the DAT_OUT flit registers (-477 ps) and RREADY (-11 ps), and the P0 allocation path
+  from the tracker busy bits through the admission compare into every tracker entry
+  fails by -377 ps. Registering the R beat before the route lookup and registering
+  the allocation into the tracker entries are the proposed fixes.
+- While the I/O port waits for a tracker it takes at most every other grant of its
+  class, so an agent's grant bound inside a class grows from N to 2N grants of the
+  class. The retry tests check the bound with the I/O port idle, and no test checks
+  the I/O port's own grant bound.
+- The miss and hit latency is 6 cycles, the specification's limit, and the small
+  build's SF-full streaming figures are 0.111 to 0.114 against 0.11, so neither has
+  margin for another cycle on the miss path.
+- A second request to a line from one agent is missed when the first request waits
+  for its CompAck while the agent has any CompAck buffered in RSP_IN, as the
+  specification allows. `second_req_ack_buffered` saw the miss only with that CompAck
+  one cycle after the request. An atomic counts as outstanding for as long as its
+  tracker is busy, so a legal request sent right after its CompData could be refused;
+  `second_req_after_atomic` saw no refusal in 24 cases, but no test reaches a tracker
+  that outlives its CompData. The request-pipeline unit bench ties the hazard inputs
+  off.
 - The I/O port's bandwidth against the 120-cycle memory is bounded by its line slots
   (8 or 4, each held about 130 cycles by a read) to about 0.05 lines per cycle in the
   large build (0.022 in the small build), well under the 0.25 lines per cycle of its
   data bus.
-- Setup timing at 450 MHz before placement is met in the small build with the timing
-  changes (worst slack +150 ps) and not yet measured in the large build with them.
-  Before them the large build failed by -2,405 ps in the ingress admission and by up
-  to -872 ps elsewhere (table above). Paths from the R ID input through the R route
-  lookup into the DAT_OUT flit, the atomic unit and RREADY (-499 to -11 ps) remain,
-  because the R cut-through routes a beat in its own cycle.
-- I/O line operations, which are never retried, take a share of the grants of their
-  class once refused a tracker (at most every other grant while an agent is owed
-  one), so they progress under agent streaming. An agent's grant bound inside a
-  class grows from N to 2 N grants of the class while the I/O port is busy. The
-  retry tests check the bound with the I/O port idle.
 - The SymbiYosys proof on the formal build is bounded to 14 cycles from reset, which
   ends before the first snoop. Snoops, retries and the completion and grant bounds
   are checked only by Verilator runs of the proof harness (doc/verification.rst).
-- Coverage is not part of CI. Measured over the whole plan of both builds, it reaches
-  100.0% of lines and 99.9% of branches (goal 90%) and hits every cover point. The
-  coverage benches are built with `--output-split-cfuncs 1000` and `OPT_SLOW=-O0`,
-  without which the large testbench did not compile within 90 minutes. No test
-  bounces a granted Evict a second time (doc/verification.rst).
-- Unconfirmed: in an uncommitted small-build experiment, a miss waiting in replay was
-  not served within 400 cycles while another agent's CleanInvalid Comp waited for an
-  RSP_OUT credit held back by that agent. It may be head-of-line blocking on one
-  agent's RSP_OUT credit or a fault of the experiment; no committed test shows it.
-- The gate-level check and `make pnr` (the layout) are not written or run yet.
+- No test bounces a granted Evict a second time, so one branch of nhn_ingress is never
+  taken (doc/verification.rst).
+- `rspo_held_credit` did not reproduce the head-of-line blocking on one agent's RSP_OUT
+  credit suspected earlier, but the bound it checks takes H from the run itself, so a
+  slow but finite stall only widens the bound.
 - The DMA master's random tests accept either value of a line when an agent changed
-  it after an I/O write to it was accepted, so a lost I/O write in that window is seen
-  only by the directed tests. No test checks the mapping of AxQOS to request class.
-- `.ci/run` is not shown to fit its half hour (see Continuous integration). The test
-  step takes about 1,700 s of CPU, and a few mutants recompile most of the flattened
-  RTL.
+  it after an I/O write to it was accepted. `io_write_then_agent` checks the exact
+  value where the order is defined.
+- The gate-level check and `make pnr` (the layout) are not written or run yet.
+- `.ci/run` passes in about 21 minutes with four jobs, but its CPU time (about 80
+  minutes) would take about 40 minutes on two cores, past the half-hour aim. The test
+  step and three slow mutants (M21, M23, M27) take most of it.
 - The protocol model is cut down to finish within five minutes. Requests on both
   lines, and three requests outstanding, did not finish in that time, so no request
   on one line meets an eviction or a request on the other and no three-party race is
