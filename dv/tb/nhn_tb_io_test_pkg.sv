@@ -19,6 +19,7 @@ package nhn_tb_io_test_pkg;
       if (name.len() >= 9 && name.substr(0, 8) == "random_io") return 250000;
       if (name == "io_bandwidth" || name == "io_bursts") return 120000;
       if (is_top_test(name)) return top_cycle_limit(name);
+      if (is_order_test(name)) return order_cycle_limit(name);
       return super.test_cycle_limit(name);
     endfunction
 
@@ -883,10 +884,12 @@ package nhn_tb_io_test_pkg;
     endtask
 
     `include "nhn_tb_top_tests.svh"
+    `include "nhn_tb_order_tests.svh"
 
     virtual task run_test(string name);
       bit found;
       run_top_test(name, found);
+      if (!found) run_order_test(name, found);
       if (found) return;
       case (name)
         "io_bursts": test_io_bursts();

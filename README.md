@@ -315,8 +315,10 @@ Each line names what fails or is missing and why.
   the allocation into the tracker entries are the proposed fixes.
 - While the I/O port waits for a tracker it takes at most every other grant of its
   class, so an agent's grant bound inside a class grows from N to 2N grants of the
-  class. The retry tests check the bound with the I/O port idle, and no test checks
-  the I/O port's own grant bound.
+  class. `agent_bound_io_waiting` checks that bound while I/O reads wait in every
+  class, and `io_grant_bound` checks the I/O port's own bound. Both take H from the
+  AR of each read and S from the resends, so the bounds include time in which an
+  agent holds no REQ credit.
 - The miss and hit latency is 6 cycles, the specification's limit, and the small
   build's SF-full streaming figures are 0.111 to 0.114 against 0.11, so neither has
   margin for another cycle on the miss path.
@@ -324,10 +326,20 @@ Each line names what fails or is missing and why.
   for its CompAck while the agent has any CompAck buffered in RSP_IN, as the
   specification allows. `second_req_ack_buffered` saw the miss only with that CompAck
   one cycle after the request. An atomic counts as outstanding for as long as its
-  tracker is busy, so a legal request sent right after its CompData could be refused;
-  `second_req_after_atomic` saw no refusal in 24 cases, but no test reaches a tracker
-  that outlives its CompData. The request-pipeline unit bench ties the hazard inputs
-  off.
+  tracker is busy, so a legal request sent right after its CompData could be refused.
+  `atomic_slow_write` holds the memory B of the atomic's write about 400 cycles past
+  its CompData and saw no refusal in 10 cases. The request-pipeline unit bench ties
+  the hazard inputs off.
+- `second_req_variants` fails in the small build. A second request is not refused
+  while the first, a ReadShared, still waits for data from a snooped owner, when
+  another CompAck of the agent is sent 2 cycles after the second request. The
+  specification allows the miss only while the first request waits for its own
+  CompAck. The other offsets (-1 to 4 cycles) were refused.
+- `evict_reserve_retry` fails in the small build. An Evict to a line with a live
+  transaction takes the last free tracker, which the eviction reserve holds, instead
+  of receiving RetryAck. The admission rule of the specification refuses it, but the
+  specification's sentence on Evict speaks only of an Evict that finds no tracker
+  free, so the two should be made to agree.
 - The I/O port's bandwidth against the 120-cycle memory is bounded by its line slots
   (8 or 4, each held about 130 cycles by a read) to about 0.05 lines per cycle in the
   large build (0.022 in the small build), well under the 0.25 lines per cycle of its
@@ -335,8 +347,9 @@ Each line names what fails or is missing and why.
 - The SymbiYosys proof on the formal build is bounded to 14 cycles from reset, which
   ends before the first snoop. Snoops, retries and the completion and grant bounds
   are checked only by Verilator runs of the proof harness (doc/verification.rst).
-- No test bounces a granted Evict a second time, so one branch of nhn_ingress is never
-  taken (doc/verification.rst).
+- `evict_grant_bounce` bounces a granted Evict off a line that another agent takes
+  between the grant and the resend, and passes. Coverage has not been measured with
+  it, so doc/verification.rst still lists that branch of nhn_ingress as not hit.
 - `rspo_held_credit` did not reproduce the head-of-line blocking on one agent's RSP_OUT
   credit suspected earlier, but the bound it checks takes H from the run itself, so a
   slow but finite stall only widens the bound.
