@@ -330,12 +330,12 @@ Each line names what fails or is missing and why.
   `atomic_slow_write` holds the memory B of the atomic's write about 400 cycles past
   its CompData and saw no refusal in 10 cases. The request-pipeline unit bench ties
   the hazard inputs off.
-- `second_req_variants` fails in the small build. A second request is not refused
+- `second_req_variants` fails in both builds. A second request is not refused
   while the first, a ReadShared, still waits for data from a snooped owner, when
   another CompAck of the agent is sent 2 cycles after the second request. The
   specification allows the miss only while the first request waits for its own
   CompAck. The other offsets (-1 to 4 cycles) were refused.
-- `evict_reserve_retry` fails in the small build. An Evict to a line with a live
+- `evict_reserve_retry` fails in both builds. An Evict to a line with a live
   transaction takes the last free tracker, which the eviction reserve holds, instead
   of receiving RetryAck. The admission rule of the specification refuses it, but the
   specification's sentence on Evict speaks only of an Evict that finds no tracker
