@@ -48,7 +48,8 @@
       int unsigned waited = 0;
       longint unsigned start;
       while (first.commit_cycle == 0 || second.commit_cycle == 0 ||
-             env.agents[first.agent].req_credits == 0 || env.agents[second.agent].req_credits == 0) begin
+             env.agents[first.agent].req_credits == 0 ||
+             env.agents[second.agent].req_credits == 0) begin
         if (waited++ > 2000) begin
           fail($sformatf("setup: %s: requests not ready to send", what));
           finish_report();
@@ -483,7 +484,8 @@
         second = env.agents[a].inject_request(wrong[k], addr, 0);
         wait_until_done(second, 2000, what);
         if (!second.err) fail($sformatf("%s: not refused", what));
-        if (atomic.done) fail($sformatf("setup: %s: atomic done with its snoop response held", what));
+        if (atomic.done)
+          fail($sformatf("setup: %s: atomic done with its snoop response held", what));
         wait_reports(100);
         expect_report(what, ERR_SECOND_REQ, a, ADDR_EXACT, addr);
         env.agents[holder].hold_snp_resp = 0;
@@ -670,7 +672,8 @@
       ack = ack_cycle(first);
       if (ack == 0) fail($sformatf("setup: %s: no CompAck", what));
       else if (follow.send_cycle - ack != longint'(gap))
-        fail($sformatf("setup: %s: sent %0d cycles after the CompAck", what, follow.send_cycle - ack));
+        fail($sformatf("setup: %s: sent %0d cycles after the CompAck", what,
+                       follow.send_cycle - ack));
       if (follow.err || follow.retried) fail($sformatf("%s: refused or retried", what));
       wait_cycles(20);
       expect_no_report(what);
