@@ -5,7 +5,7 @@ module nhn_formal_sim
   import nhn_pkg::*;
 #(
     parameter int unsigned CompBound  = 256,
-    parameter int unsigned GrantBound = 64
+    parameter int unsigned GrantBound = 128
 );
 
   localparam int unsigned Cycles = 200000;
@@ -13,13 +13,14 @@ module nhn_formal_sim
   logic                             clk;
   logic                             rst_n;
   agent_mask_t                      req_go;
-  logic        [NumAgents-1:0]      req_line;
-  logic        [NumAgents-1:0][2:0] req_op;
+  logic        [NumAgents-1:0][1:0] req_line;
+  logic        [NumAgents-1:0][3:0] req_op;
+  logic        [NumAgents-1:0][2:0] req_atomic;
   class_t      [NumAgents-1:0]      req_qos;
   agent_mask_t                      drop_go;
+  agent_mask_t                      store_go;
   logic        [NumAgents-1:0][2:0] rsp_pick;
   logic        [NumAgents-1:0][2:0] dat_pick;
-  logic        [ AxiDataW-1:0]      mem_rdata;
 
   int unsigned                      seed;
   int unsigned                      load;
@@ -29,6 +30,7 @@ module nhn_formal_sim
   int unsigned                      grants;
   int unsigned                      max_comp;
   int unsigned                      max_grant;
+  int unsigned                      events      [6];
 
   nhn_formal_tb #(
       .CompBound (CompBound),
@@ -36,14 +38,15 @@ module nhn_formal_sim
   ) u_harness (
       .clk_i      (clk),
       .rst_ni     (rst_n),
-      .req_go_i   (req_go),
-      .req_line_i (req_line),
-      .req_op_i   (req_op),
-      .req_qos_i  (req_qos),
-      .drop_go_i  (drop_go),
-      .rsp_pick_i (rsp_pick),
-      .dat_pick_i (dat_pick),
-      .mem_rdata_i(mem_rdata)
+      .req_go_i    (req_go),
+      .req_line_i  (req_line),
+      .req_op_i    (req_op),
+      .req_atomic_i(req_atomic),
+      .req_qos_i   (req_qos),
+      .drop_go_i   (drop_go),
+      .store_go_i  (store_go),
+      .rsp_pick_i  (rsp_pick),
+      .dat_pick_i  (dat_pick)
   );
 
   initial begin
@@ -55,22 +58,29 @@ module nhn_formal_sim
   always @(negedge clk) begin
     for (int a = 0; a < NumAgents; a++) begin
       req_go[a]   <= ($urandom % 100) < load;
-      req_line[a] <= 1'($urandom);
-      req_op[a]   <= 3'($urandom);
-      req_qos[a]  <= class_t'($urandom);
-      drop_go[a]  <= ($urandom % 100) < 2;
-      rsp_pick[a] <= 3'($urandom);
-      dat_pick[a] <= 3'($urandom);
+      req_line[a]   <= 2'($urandom % 3);
+      req_op[a]     <= 4'($urandom % 11);
+      req_atomic[a] <= 3'($urandom);
+      req_qos[a]    <= class_t'($urandom);
+      drop_go[a]    <= ($urandom % 100) < 2;
+      store_go[a]   <= ($urandom % 100) < 10;
+      rsp_pick[a]   <= 3'($urandom);
+      dat_pick[a]   <= 3'($urandom);
     end
-    mem_rdata <= {8{$urandom}};
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
-      requests <= requests + $countones(u_harness.req_valid);
-      snoops   <= snoops + $countones(u_harness.snp_valid);
+      requests  <= requests + $countones(u_harness.req_valid);
+      snoops    <= snoops + $countones(u_harness.snp_valid);
+      events[0] <= events[0] + 32'(u_harness.snoop_done);
+      events[1] <= events[1] + 32'(u_harness.back_invalidation);
+      events[2] <= events[2] + 32'(u_harness.chain_done);
+      events[3] <= events[3] + 32'(u_harness.granted_retry);
+      events[4] <= events[4] + 32'(u_harness.wb_crossing);
+      events[5] <= events[5] + 32'(u_harness.atomic_done);
       for (int a = 0; a < NumAgents; a++) begin
-        for (int l = 0; l < 2; l++) begin
+        for (int l = 0; l < 3; l++) begin
           if (int'(u_harness.out_age_q[a][l]) > max_comp) max_comp <= u_harness.out_age_q[a][l];
           if (int'(u_harness.retry_age_q[a][l]) > max_grant) begin
             max_grant <= u_harness.retry_age_q[a][l];
@@ -140,6 +150,7 @@ module nhn_formal_sim
     grants = 0;
     max_comp = 0;
     max_grant = 0;
+    events = '{default: 0};
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -154,9 +165,18 @@ module nhn_formal_sim
              retries, grants);
     $display("formal harness: longest completion %0d cycles, longest wait for a grant %0d cycles",
              max_comp, max_grant);
+    $display(
+        "formal harness: events snoop_done %0d back_invalidation %0d chain_done %0d granted_retry %0d wb_crossing %0d atomic_done %0d",
+        events[0], events[1], events[2], events[3], events[4], events[5]);
     if ((requests == 0) || (snoops == 0)) begin
       $display("FAIL formal harness: no traffic was generated");
       $fatal(1);
+    end
+    foreach (events[i]) begin
+      if (events[i] == 0) begin
+        $display("FAIL formal harness: a cover event was never reached");
+        $fatal(1);
+      end
     end
     $display("TEST formal_sim PASSED");
     $finish;

@@ -1,6 +1,6 @@
 `include "nhn_assert.svh"
 
-// Two agents work on two lines of the one SF set. Each agent keeps its MOESI state
+// Two agents work on three lines of the one SF set. Each agent keeps its MOESI state
 // per line, answers snoops by the snoop table, and sends only legal requests. The
 // choice inputs are free in the proof and drawn at random in simulation.
 module nhn_formal_tb
@@ -9,25 +9,24 @@ module nhn_formal_tb
   import nhn_trk_pkg::*;
 #(
     parameter int unsigned CompBound  = 256,
-    parameter int unsigned GrantBound = 64
+    parameter int unsigned GrantBound = 128
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // agent choices
     input agent_mask_t                      req_go_i,
-    input logic        [NumAgents-1:0]      req_line_i,
-    input logic        [NumAgents-1:0][2:0] req_op_i,
+    input logic        [NumAgents-1:0][1:0] req_line_i,
+    input logic        [NumAgents-1:0][3:0] req_op_i,
+    input logic        [NumAgents-1:0][2:0] req_atomic_i,
     input class_t      [NumAgents-1:0]      req_qos_i,
     input agent_mask_t                      drop_go_i,
+    input agent_mask_t                      store_go_i,
     input logic        [NumAgents-1:0][2:0] rsp_pick_i,
-    input logic        [NumAgents-1:0][2:0] dat_pick_i,
-
-    // memory read data
-    input logic [AxiDataW-1:0] mem_rdata_i
+    input logic        [NumAgents-1:0][2:0] dat_pick_i
 );
 
-  localparam int unsigned NumLines = 2;
+  localparam int unsigned NumLines = 3;
   localparam int unsigned SnpSlots = NumTrackers;
   localparam int unsigned OfferSlots = 2;
   localparam int unsigned CountW = 10;
@@ -41,6 +40,31 @@ module nhn_formal_tb
 
   function automatic logic is_dirty(cstate_e state);
     return (state == CS_M) || (state == CS_O);
+  endfunction
+
+  // pending data messages are kept without their payload, which is always zero
+  typedef struct packed {
+    dati_op_e opcode;
+    trk_t     trk;
+    agent_t   fwd_agent;
+    txn_t     fwd_txn_id;
+    cstate_e  grant;
+    logic     dirty;
+    logic     beat;
+    logic     last;
+  } dati_head_t;
+
+  function automatic dati_flit_t head_flit(dati_head_t head);
+    dati_flit_t flit = '0;
+    flit.opcode     = head.opcode;
+    flit.trk        = head.trk;
+    flit.fwd_agent  = head.fwd_agent;
+    flit.fwd_txn_id = head.fwd_txn_id;
+    flit.grant      = head.grant;
+    flit.dirty      = head.dirty;
+    flit.beat       = head.beat;
+    flit.last       = head.last;
+    return flit;
   endfunction
 
   // agent ports of the home
@@ -88,11 +112,11 @@ module nhn_formal_tb
   logic          [NumAgents-1:0][  SnpSlots-1:0]             snp_rsp_q;
   rspi_flit_t    [NumAgents-1:0][  SnpSlots-1:0]             snp_rsp_flit_q;
   logic          [NumAgents-1:0][  SnpSlots-1:0]             snp_dat_q;
-  dati_flit_t    [NumAgents-1:0][  SnpSlots-1:0]             snp_dat_flit_q;
+  dati_head_t    [NumAgents-1:0][  SnpSlots-1:0]             snp_dat_flit_q;
   logic          [NumAgents-1:0][  NumLines-1:0]             ack_q;
   trk_t          [NumAgents-1:0][  NumLines-1:0]             ack_trk_q;
   logic          [NumAgents-1:0][  NumLines-1:0]             cb_q;
-  dati_flit_t    [NumAgents-1:0][  NumLines-1:0]             cb_flit_q;
+  dati_head_t    [NumAgents-1:0][  NumLines-1:0]             cb_flit_q;
 
   // credits the agent holds, and slots it still has to offer
   logic          [NumAgents-1:0][    CountW-1:0]             req_cr_q;
@@ -105,7 +129,9 @@ module nhn_formal_tb
   // SF shadow, written by the posted writes of P4
   sf_set_words_t                                             sf_q;
 
-  // memory model: always ready, answers in issue order, write response after the data
+  // memory model: always ready, answers in issue order, write response after the data.
+  // Read data is zero, because no property looks at data and a free 256-bit input
+  // per cycle only slows the solver.
   localparam int unsigned MemQueue = 8;
   localparam int unsigned MemPtrW = $clog2(MemQueue);
 
@@ -118,7 +144,6 @@ module nhn_formal_tb
   logic [   MemPtrW:0]             aw_count_q;
   logic [   MemPtrW:0]             w_done_q;
   logic                            mem_rvalid;
-  logic [AxiDataW-1:0]             r_data_q;
   logic                            mem_bvalid;
 
   assign mem_rvalid = (ar_count_q != '0);
@@ -134,7 +159,6 @@ module nhn_formal_tb
       aw_head_q  <= '0;
       aw_count_q <= '0;
       w_done_q   <= '0;
-      r_data_q   <= '0;
     end else begin
       automatic logic r_pop = mem_rvalid && m_rready && r_beat_q;
       automatic logic b_pop = mem_bvalid && m_bready;
@@ -148,9 +172,6 @@ module nhn_formal_tb
       end
       if (mem_rvalid && m_rready) begin
         r_beat_q <= !r_beat_q;
-      end
-      if (!mem_rvalid || m_rready) begin
-        r_data_q <= mem_rdata_i;
       end
       if (m_awvalid) begin
         aw_id_q[aw_head_q+MemPtrW'(aw_count_q)] <= m_awid;
@@ -210,7 +231,7 @@ module nhn_formal_tb
       .m_axi_rvalid_i (mem_rvalid),
       .m_axi_rready_o (m_rready),
       .m_axi_rid_i    (ar_id_q[ar_head_q]),
-      .m_axi_rdata_i  (r_data_q),
+      .m_axi_rdata_i  ('0),
       .m_axi_rresp_i  (2'b00),
       .m_axi_rlast_i  (r_beat_q),
       .s_axi_awvalid_i(1'b0),
@@ -262,13 +283,16 @@ module nhn_formal_tb
   agent_mask_t                 resend;
   agent_mask_t                 req_fire;
   agent_mask_t                 snp_here;
-  logic        [NumAgents-1:0] req_sel;
+  lsel_t       [NumAgents-1:0] req_sel;
 
   always_comb begin
     for (int a = 0; a < NumAgents; a++) begin
       automatic lsel_t   sel;
       automatic cstate_e state;
-      sel = lsel_t'(req_line_i[a]);
+      automatic logic    line_ok;
+      automatic logic    slot_free;
+      line_ok = (int'(req_line_i[a]) < NumLines);
+      sel = line_ok ? lsel_t'(req_line_i[a]) : lsel_t'(0);
       for (int l = NumLines - 1; l >= 0; l--) begin
         if (retried_q[a][l] && (grants_q[a][out_qos_q[a][l]] != '0)) begin
           sel = lsel_t'(l);
@@ -276,42 +300,58 @@ module nhn_formal_tb
       end
       req_sel[a] = sel;
       state = cache_q[a][sel];
+      slot_free = !cb_q[a][sel];
       new_op[a] = REQ_READ_SHARED;
       new_legal[a] = 1'b0;
       unique case (req_op_i[a])
-        3'd0: begin
+        4'd0: begin
           new_op[a] = REQ_READ_SHARED;
           new_legal[a] = (state == CS_I);
         end
-        3'd1: begin
+        4'd1: begin
           new_op[a] = REQ_READ_UNIQUE;
           new_legal[a] = (state == CS_I);
         end
-        3'd2: begin
+        4'd2: begin
           new_op[a] = REQ_CLEAN_UNIQUE;
           new_legal[a] = (state == CS_S) || (state == CS_O);
         end
-        3'd3: begin
+        4'd3: begin
           new_op[a] = REQ_MAKE_UNIQUE;
           new_legal[a] = (state == CS_S) || (state == CS_O);
         end
-        3'd4: begin
+        4'd4: begin
           new_op[a] = REQ_WRITE_BACK_FULL;
-          new_legal[a] = is_dirty(state) && !cb_q[a][sel];
+          new_legal[a] = is_dirty(state) && slot_free;
         end
-        3'd5: begin
+        4'd5: begin
+          new_op[a] = REQ_WRITE_CLEAN_FULL;
+          new_legal[a] = is_dirty(state) && slot_free;
+        end
+        4'd6: begin
           new_op[a] = REQ_EVICT;
           new_legal[a] = (state == CS_E) || (state == CS_S);
         end
-        3'd6: begin
+        4'd7: begin
+          new_op[a] = REQ_CLEAN_SHARED;
+          new_legal[a] = !is_dirty(state);
+        end
+        4'd8: begin
           new_op[a] = REQ_CLEAN_INVALID;
           new_legal[a] = (state == CS_I);
         end
-        default: begin
+        4'd9: begin
           new_op[a] = REQ_MAKE_INVALID;
           new_legal[a] = (state == CS_I);
         end
+        default: begin
+          new_op[a] = (req_atomic_i[a] == 3'd7) ? REQ_ATOMIC_UMIN :
+              req_op_e'(5'(REQ_ATOMIC_ADD) + 5'(req_atomic_i[a]));
+          new_legal[a] = (state == CS_I) && slot_free;
+        end
       endcase
+      new_legal[a] = new_legal[a] && line_ok;
+
       // a request waits a cycle when a snoop to its line arrives, so the snoop sees the
       // state the request was sent from
       snp_here[a] = snp_valid[a] && (snp_flit[a].line == model_line(sel));
@@ -329,31 +369,67 @@ module nhn_formal_tb
   end
 
   // outbound choice: the pick names a pending message if it can, else the first one is
-  // sent, so agents never hold back an answer and the bounds stay finite
-  logic [NumAgents-1:0][SnpSlots+NumLines-1:0] rsp_ready;
-  logic [NumAgents-1:0][SnpSlots+NumLines-1:0] dat_ready;
-  logic [NumAgents-1:0][                  2:0] rsp_sel;
-  logic [NumAgents-1:0][                  2:0] dat_sel;
+  // sent. Once a message has waited AnswerWait cycles with a credit at hand, the oldest
+  // waiting message goes instead, so the solver cannot starve an answer.
+  localparam int unsigned OutSlots = SnpSlots + NumLines;
+  localparam int unsigned AnswerWait = 4;
+  localparam int unsigned AnswerLimit = AnswerWait + OutSlots - 1;
+  localparam int unsigned WaitW = 4;
+
+  logic [NumAgents-1:0][OutSlots-1:0]            rsp_ready;
+  logic [NumAgents-1:0][OutSlots-1:0]            dat_ready;
+  logic [NumAgents-1:0][OutSlots-1:0][WaitW-1:0] rsp_wait_q;
+  logic [NumAgents-1:0][OutSlots-1:0][WaitW-1:0] dat_wait_q;
+  logic [NumAgents-1:0][         2:0]            rsp_sel;
+  logic [NumAgents-1:0][         2:0]            dat_sel;
+
+  function automatic logic [2:0] oldest(logic [OutSlots-1:0] ready,
+                                        logic [OutSlots-1:0][WaitW-1:0] wait_time);
+    logic [2:0] pick = '0;
+    logic [WaitW-1:0] longest = '0;
+    for (int i = 0; i < OutSlots; i++) begin
+      if (ready[i] && (wait_time[i] > longest)) begin
+        pick = 3'(i);
+        longest = wait_time[i];
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic logic any_late(logic [OutSlots-1:0] ready,
+                                    logic [OutSlots-1:0][WaitW-1:0] wait_time);
+    logic late = 1'b0;
+    for (int i = 0; i < OutSlots; i++) begin
+      late = late || (ready[i] && (wait_time[i] >= WaitW'(AnswerWait)));
+    end
+    return late;
+  endfunction
 
   always_comb begin
     for (int a = 0; a < NumAgents; a++) begin
       rsp_ready[a] = {ack_q[a], snp_rsp_q[a]};
       dat_ready[a] = {cb_q[a], snp_dat_q[a]};
-      rsp_sel[a]   = rsp_pick_i[a];
-      dat_sel[a]   = dat_pick_i[a];
-      if ((int'(rsp_pick_i[a]) >= SnpSlots + NumLines) || !rsp_ready[a][rsp_sel[a]]) begin
-        for (int i = SnpSlots + NumLines - 1; i >= 0; i--) begin
+      rsp_sel[a] = rsp_pick_i[a];
+      dat_sel[a] = dat_pick_i[a];
+      if ((int'(rsp_pick_i[a]) >= OutSlots) || !rsp_ready[a][rsp_sel[a]]) begin
+        for (int i = OutSlots - 1; i >= 0; i--) begin
           if (rsp_ready[a][i]) begin
             rsp_sel[a] = 3'(i);
           end
         end
       end
-      if ((int'(dat_pick_i[a]) >= SnpSlots + NumLines) || !dat_ready[a][dat_sel[a]]) begin
-        for (int i = SnpSlots + NumLines - 1; i >= 0; i--) begin
+      if ((int'(dat_pick_i[a]) >= OutSlots) || !dat_ready[a][dat_sel[a]]) begin
+        for (int i = OutSlots - 1; i >= 0; i--) begin
           if (dat_ready[a][i]) begin
             dat_sel[a] = 3'(i);
           end
         end
+      end
+      if (any_late(rsp_ready[a], rsp_wait_q[a])) begin
+        rsp_sel[a] = oldest(rsp_ready[a], rsp_wait_q[a]);
+      end
+      if (any_late(dat_ready[a], dat_wait_q[a])) begin
+        dat_sel[a] = oldest(dat_ready[a], dat_wait_q[a]);
       end
 
       rspi_valid[a] = 1'b0;
@@ -362,7 +438,7 @@ module nhn_formal_tb
         if (int'(rsp_sel[a]) < SnpSlots) begin
           rspi_valid[a] = snp_rsp_q[a][rsp_sel[a]];
           rspi_flit[a]  = snp_rsp_flit_q[a][rsp_sel[a]];
-        end else if (int'(rsp_sel[a]) < SnpSlots + NumLines) begin
+        end else if (int'(rsp_sel[a]) < OutSlots) begin
           rspi_valid[a]       = ack_q[a][rsp_sel[a]-SnpSlots];
           rspi_flit[a].opcode = RSPI_COMP_ACK;
           rspi_flit[a].trk    = ack_trk_q[a][rsp_sel[a]-SnpSlots];
@@ -373,10 +449,10 @@ module nhn_formal_tb
       if (dati_cr_q[a] != '0) begin
         if (int'(dat_sel[a]) < SnpSlots) begin
           dati_valid[a] = snp_dat_q[a][dat_sel[a]];
-          dati_flit[a]  = snp_dat_flit_q[a][dat_sel[a]];
-        end else if (int'(dat_sel[a]) < SnpSlots + NumLines) begin
+          dati_flit[a]  = head_flit(snp_dat_flit_q[a][dat_sel[a]]);
+        end else if (int'(dat_sel[a]) < OutSlots) begin
           dati_valid[a] = cb_q[a][dat_sel[a]-SnpSlots];
-          dati_flit[a]  = cb_flit_q[a][dat_sel[a]-SnpSlots];
+          dati_flit[a]  = head_flit(cb_flit_q[a][dat_sel[a]-SnpSlots]);
         end
       end
     end
@@ -415,6 +491,8 @@ module nhn_formal_tb
       snp_owe_q      <= '{default: CountW'(OfferSlots)};
       rspo_owe_q     <= '{default: CountW'(OfferSlots)};
       dato_owe_q     <= '{default: CountW'(OfferSlots)};
+      rsp_wait_q     <= '0;
+      dat_wait_q     <= '0;
     end else begin
       for (int a = 0; a < NumAgents; a++) begin
         // credits
@@ -443,6 +521,16 @@ module nhn_formal_tb
               out_age_q[a][l] + CountW'(out_age_q[a][l] != '1) : '0;
           retry_age_q[a][l] <= (retried_q[a][l] && (grants_q[a][out_qos_q[a][l]] == '0)) ?
               retry_age_q[a][l] + CountW'(retry_age_q[a][l] != '1) : '0;
+        end
+
+        // waits of pending messages
+        for (int i = 0; i < OutSlots; i++) begin
+          automatic logic rsp_gone = rspi_valid[a] && (int'(rsp_sel[a]) == i);
+          automatic logic dat_gone = dati_valid[a] && (int'(dat_sel[a]) == i);
+          rsp_wait_q[a][i] <= (rsp_ready[a][i] && !rsp_gone) ?
+              rsp_wait_q[a][i] + WaitW'((rspi_cr_q[a] != '0) && (rsp_wait_q[a][i] != '1)) : '0;
+          dat_wait_q[a][i] <= (dat_ready[a][i] && !dat_gone) ?
+              dat_wait_q[a][i] + WaitW'((dati_cr_q[a] != '0) && (dat_wait_q[a][i] != '1)) : '0;
         end
 
         // outbound messages leave
@@ -483,29 +571,33 @@ module nhn_formal_tb
             if (new_op[a] inside {REQ_WRITE_BACK_FULL, REQ_EVICT}) begin
               cache_q[a][sel] <= CS_I;
             end
-            if (new_op[a] == REQ_WRITE_BACK_FULL) begin
+            if (new_op[a] inside {REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL}) begin
               copy_q[a][sel] <= cache_q[a][sel];
             end
           end
         end
 
-        // silent drop of a clean line
-        if (drop_go_i[a] && !req_fire[a] && !snp_here[a] && !out_q[a][req_sel[a]] &&
-            (cache_q[a][req_sel[a]] inside {CS_E, CS_S})) begin
-          cache_q[a][req_sel[a]] <= CS_I;
+        // silent drop of a clean line, and a store to an E line
+        if (!req_fire[a] && !snp_here[a] && !out_q[a][req_sel[a]]) begin
+          if (drop_go_i[a] && (cache_q[a][req_sel[a]] inside {CS_E, CS_S})) begin
+            cache_q[a][req_sel[a]] <= CS_I;
+          end else if (store_go_i[a] && (cache_q[a][req_sel[a]] == CS_E)) begin
+            cache_q[a][req_sel[a]] <= CS_M;
+          end
         end
 
         // snoops, answered from the copy-back buffer while a write-back waits for its DBID
         if (snp_valid[a]) begin
           automatic lsel_t sel = lsel_t'(snp_flit[a].line - line_t'(1));
-          automatic logic from_copy = out_q[a][sel] && (out_op_q[a][sel] == REQ_WRITE_BACK_FULL);
+          automatic logic from_copy = out_q[a][sel] &&
+              (out_op_q[a][sel] inside {REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL});
           automatic cstate_e prior = from_copy ? copy_q[a][sel] : cache_q[a][sel];
           automatic cstate_e next = prior;
           automatic logic fwd_data = 1'b0;
           automatic logic home_data = 1'b0;
           automatic cstate_e fwd_grant = CS_S;
           automatic rspi_flit_t rsp = '0;
-          automatic dati_flit_t dat = '0;
+          automatic dati_head_t dat = '0;
           if (prior != CS_I) begin
             unique case (snp_flit[a].opcode)
               SNP_SHARED: begin
@@ -555,7 +647,8 @@ module nhn_formal_tb
           end
           if (from_copy) begin
             copy_q[a][sel] <= next;
-          end else begin
+          end
+          if (!from_copy || (out_op_q[a][sel] == REQ_WRITE_CLEAN_FULL)) begin
             cache_q[a][sel] <= next;
           end
         end
@@ -571,14 +664,21 @@ module nhn_formal_tb
             end
             RSPO_COMP_DBID: begin
               automatic cstate_e kept = copy_q[a][sel];
-              out_q[a][sel] <= 1'b0;
               cb_q[a][sel] <= 1'b1;
               cb_flit_q[a][sel] <= '0;
-              cb_flit_q[a][sel].opcode <= (kept == CS_I) ? DATI_COPY_CANCEL : DATI_COPY_BACK;
               cb_flit_q[a][sel].trk <= rspo_flit[a].trk;
-              cb_flit_q[a][sel].dirty <= is_dirty(kept);
-              cb_flit_q[a][sel].last <= (kept == CS_I);
-              copy_q[a][sel] <= CS_I;
+              if (is_atomic(out_op_q[a][sel])) begin
+                cb_flit_q[a][sel].opcode <= DATI_ATOMIC_DATA;
+              end else begin
+                out_q[a][sel] <= 1'b0;
+                cb_flit_q[a][sel].opcode <= (kept == CS_I) ? DATI_COPY_CANCEL : DATI_COPY_BACK;
+                cb_flit_q[a][sel].dirty <= is_dirty(kept);
+                cb_flit_q[a][sel].last <= (kept == CS_I);
+                copy_q[a][sel] <= CS_I;
+                if (out_op_q[a][sel] == REQ_WRITE_CLEAN_FULL) begin
+                  cache_q[a][sel] <= (kept == CS_M) ? CS_E : (kept == CS_O) ? CS_S : kept;
+                end
+              end
             end
             default: begin
               automatic cstate_e held = cache_q[a][sel];
@@ -600,13 +700,15 @@ module nhn_formal_tb
         if (dato_valid[a] && dato_flit[a].last) begin
           automatic lsel_t   sel = lsel_t'(dato_flit[a].txn_id);
           automatic cstate_e held = cache_q[a][sel];
-          out_q[a][sel]     <= 1'b0;
-          ack_q[a][sel]     <= 1'b1;
-          ack_trk_q[a][sel] <= dato_flit[a].trk;
-          if ((out_op_q[a][sel] == REQ_CLEAN_UNIQUE) && (held inside {CS_S, CS_O})) begin
-            cache_q[a][sel] <= ((held == CS_O) || (dato_flit[a].grant == CS_M)) ? CS_M : CS_E;
-          end else begin
-            cache_q[a][sel] <= dato_flit[a].grant;
+          out_q[a][sel] <= 1'b0;
+          if (!is_atomic(out_op_q[a][sel])) begin
+            ack_q[a][sel]     <= 1'b1;
+            ack_trk_q[a][sel] <= dato_flit[a].trk;
+            if ((out_op_q[a][sel] == REQ_CLEAN_UNIQUE) && (held inside {CS_S, CS_O})) begin
+              cache_q[a][sel] <= ((held == CS_O) || (dato_flit[a].grant == CS_M)) ? CS_M : CS_E;
+            end else begin
+              cache_q[a][sel] <= dato_flit[a].grant;
+            end
           end
         end
       end
@@ -626,6 +728,7 @@ module nhn_formal_tb
   trk_phase_e  [NumTrackers-1:0] trk_phase;
   line_t       [NumTrackers-1:0] trk_line;
   agent_mask_t [NumTrackers-1:0] trk_snp_owed;
+  trk_mask_t                     trk_evict;
 
   for (genvar t = 0; t < NumTrackers; t++) begin : g_trk_view
     assign trk_phase[t] = u_top.u_trackers.phase[t];
@@ -633,6 +736,7 @@ module nhn_formal_tb
     assign trk_snp_owed[t] = u_top.u_snoop.answer_q[t] |
         ({NumAgents{u_top.u_trackers.g_entry[t].u_entry.work_q.snp_send}} &
          u_top.u_trackers.g_entry[t].u_entry.snp_targets_q);
+    assign trk_evict[t] = u_top.u_trackers.g_entry[t].u_entry.evict_q;
   end
 
   // legal agents and memory never cause an error report
@@ -646,6 +750,7 @@ module nhn_formal_tb
   logic included;
   logic completes;
   logic granted;
+  logic answered;
 
   always_comb begin
     one_active = 1'b1;
@@ -685,6 +790,7 @@ module nhn_formal_tb
 
     completes = 1'b1;
     granted   = 1'b1;
+    answered  = 1'b1;
     for (int a = 0; a < NumAgents; a++) begin
       for (int l = 0; l < NumLines; l++) begin
         if (out_age_q[a][l] > CountW'(CompBound)) begin
@@ -693,6 +799,76 @@ module nhn_formal_tb
         if (retry_age_q[a][l] > CountW'(GrantBound)) begin
           granted = 1'b0;
         end
+      end
+      for (int i = 0; i < OutSlots; i++) begin
+        if ((rsp_wait_q[a][i] > WaitW'(AnswerLimit)) ||
+            (dat_wait_q[a][i] > WaitW'(AnswerLimit))) begin
+          answered = 1'b0;
+        end
+      end
+    end
+  end
+
+  // events for the cover task
+  trk_mask_t snooped_q;
+  trk_mask_t chained_q;
+  logic      snoop_done;
+  logic      back_invalidation;
+  logic      chain_done;
+  logic      granted_retry;
+  logic      wb_crossing;
+  logic      atomic_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snooped_q <= '0;
+      chained_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTrackers; t++) begin
+        if (trk_phase[t] == TRK_IDLE) begin
+          snooped_q[t] <= 1'b0;
+          chained_q[t] <= 1'b0;
+        end else if (trk_phase[t] == TRK_CHAIN) begin
+          chained_q[t] <= 1'b1;
+        end
+        for (int a = 0; a < NumAgents; a++) begin
+          if (snp_valid[a] && (snp_flit[a].trk == trk_t'(t))) begin
+            snooped_q[t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    snoop_done = 1'b0;
+    chain_done = 1'b0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      snoop_done = snoop_done || (snooped_q[t] && (trk_phase[t] == TRK_IDLE));
+      chain_done = chain_done || (chained_q[t] && (trk_phase[t] == TRK_EXEC));
+    end
+
+    back_invalidation = 1'b0;
+    granted_retry = 1'b0;
+    wb_crossing = 1'b0;
+    atomic_done = 1'b0;
+    for (int a = 0; a < NumAgents; a++) begin
+      automatic lsel_t snp_sel = lsel_t'(snp_flit[a].line - line_t'(1));
+      automatic lsel_t dat_sel = lsel_t'(dato_flit[a].txn_id);
+      if (snp_valid[a] && (snp_flit[a].opcode == SNP_CLEAN_INVALID) &&
+          trk_evict[snp_flit[a].trk] &&
+          (cache_q[a][snp_sel] != CS_I)) begin
+        back_invalidation = 1'b1;
+      end
+      if (req_valid[a] && req_flit[a].granted) begin
+        granted_retry = 1'b1;
+      end
+      if (snp_valid[a] && (snp_flit[a].opcode == SNP_UNIQUE) && out_q[a][snp_sel] &&
+          (out_op_q[a][snp_sel] == REQ_WRITE_BACK_FULL)) begin
+        wb_crossing = 1'b1;
+      end
+      if (dato_valid[a] && dato_flit[a].last && is_atomic(out_op_q[a][dat_sel])) begin
+        atomic_done = 1'b1;
       end
     end
   end
@@ -708,12 +884,18 @@ module nhn_formal_tb
   always_comb begin
     assume (rst_ni == past_valid_q);
     if (rst_ni) begin
-      cover (dato_valid != '0);
-      assert (no_error);
-      assert (one_active);
-      assert (included);
-      assert (completes);
-      assert (granted);
+      f_no_error : assert (no_error);
+      f_one_active : assert (one_active);
+      f_inclusion : assert (included);
+      f_completion_bound : assert (completes);
+      f_grant_bound : assert (granted);
+      f_answer_bound : assert (answered);
+      f_snoop_done : cover (snoop_done);
+      f_back_invalidation : cover (back_invalidation);
+      f_chain_done : cover (chain_done);
+      f_granted_retry : cover (granted_retry);
+      f_wb_crossing : cover (wb_crossing);
+      f_atomic_done : cover (atomic_done);
     end
   end
 `else
@@ -722,6 +904,7 @@ module nhn_formal_tb
   `NHN_ASSERT(a_formal_inclusion, included)
   `NHN_ASSERT(a_formal_completion_bound, completes)
   `NHN_ASSERT(a_formal_grant_bound, granted)
+  `NHN_ASSERT(a_formal_answer_bound, answered)
 `endif
 
 endmodule
