@@ -30,10 +30,10 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 TEST_ENV = BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) VERILATOR="$(VERILATOR)" \
 	VERILATOR_SIM_FLAGS="$(TEST_SIM_FLAGS)" EXTRA_FILES="$(TEST_EXTRA_FILES)"
 
-.PHONY: help lint elab test coverage formal model mutants synth clean
+.PHONY: help lint elab test coverage formal formal-deep model mutants synth clean
 
 help:
-	@echo "targets: lint elab test coverage formal model mutants synth clean"
+	@echo "targets: lint elab test coverage formal formal-deep model mutants synth clean"
 
 # each build is linted and elaborated as its own job
 lint:
@@ -76,6 +76,10 @@ coverage:
 formal:
 	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) VERILATOR="$(VERILATOR)" \
 	  VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS) -j $(JOBS)" scripts/formal.sh
+
+# the cover task and the proof to the depth of its deepest event, outside CI
+formal-deep:
+	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) FORMAL_TASKS="cover deep" FORMAL_SIM=no scripts/formal.sh
 
 model:
 	@scripts/run_models.sh $(BUILD_DIR)/model

@@ -1,13 +1,16 @@
 [tasks]
 bmc
 cover
+deep
 
 [options]
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 18
 cover: mode cover
-cover: depth 14
-cover: vcd off
+cover: depth 30
+deep: mode bmc
+deep: depth 30
+vcd off
 multiclock off
 
 [engines]
@@ -16,6 +19,9 @@ smtbmc bitwuzla
 [script]
 read_slang -DFORMAL --top nhn_formal_tb -f rtl/nhn_formal.f formal/nhn_formal_tb.sv
 prep -top nhn_formal_tb
+# memories become registers, because bitwuzla takes minutes to read a trace back from arrays
+memory_map
+opt -fast
 
 [files]
 rtl
