@@ -30,14 +30,14 @@ module nhn_formal_sim
   int unsigned                      grants;
   int unsigned                      max_comp;
   int unsigned                      max_grant;
-  int unsigned                      events      [6];
+  int unsigned                      events     [7];
 
   nhn_formal_tb #(
       .CompBound (CompBound),
       .GrantBound(GrantBound)
   ) u_harness (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
       .req_go_i    (req_go),
       .req_line_i  (req_line),
       .req_op_i    (req_op),
@@ -57,7 +57,7 @@ module nhn_formal_sim
   // choices change away from the sampling edge
   always @(negedge clk) begin
     for (int a = 0; a < NumAgents; a++) begin
-      req_go[a]   <= ($urandom % 100) < load;
+      req_go[a]     <= ($urandom % 100) < load;
       req_line[a]   <= 2'($urandom % 3);
       req_op[a]     <= 4'($urandom % 11);
       req_atomic[a] <= 3'($urandom);
@@ -79,6 +79,7 @@ module nhn_formal_sim
       events[3] <= events[3] + 32'(u_harness.granted_retry);
       events[4] <= events[4] + 32'(u_harness.wb_crossing);
       events[5] <= events[5] + 32'(u_harness.atomic_done);
+      events[6] <= events[6] + 32'(u_harness.chained);
       for (int a = 0; a < NumAgents; a++) begin
         for (int l = 0; l < 3; l++) begin
           if (int'(u_harness.out_age_q[a][l]) > max_comp) max_comp <= u_harness.out_age_q[a][l];
@@ -166,8 +167,8 @@ module nhn_formal_sim
     $display("formal harness: longest completion %0d cycles, longest wait for a grant %0d cycles",
              max_comp, max_grant);
     $display(
-        "formal harness: events snoop_done %0d back_invalidation %0d chain_done %0d granted_retry %0d wb_crossing %0d atomic_done %0d",
-        events[0], events[1], events[2], events[3], events[4], events[5]);
+        "formal harness: events snoop_done %0d back_invalidation %0d chained %0d chain_done %0d granted_retry %0d wb_crossing %0d atomic_done %0d",
+        events[0], events[1], events[6], events[2], events[3], events[4], events[5]);
     if ((requests == 0) || (snoops == 0)) begin
       $display("FAIL formal harness: no traffic was generated");
       $fatal(1);

@@ -409,8 +409,8 @@ module nhn_formal_tb
     for (int a = 0; a < NumAgents; a++) begin
       rsp_ready[a] = {ack_q[a], snp_rsp_q[a]};
       dat_ready[a] = {cb_q[a], snp_dat_q[a]};
-      rsp_sel[a] = rsp_pick_i[a];
-      dat_sel[a] = dat_pick_i[a];
+      rsp_sel[a]   = rsp_pick_i[a];
+      dat_sel[a]   = dat_pick_i[a];
       if ((int'(rsp_pick_i[a]) >= OutSlots) || !rsp_ready[a][rsp_sel[a]]) begin
         for (int i = OutSlots - 1; i >= 0; i--) begin
           if (rsp_ready[a][i]) begin
@@ -589,7 +589,9 @@ module nhn_formal_tb
         // snoops, answered from the copy-back buffer while a write-back waits for its DBID
         if (snp_valid[a]) begin
           automatic lsel_t sel = lsel_t'(snp_flit[a].line - line_t'(1));
-          automatic logic from_copy = out_q[a][sel] &&
+          automatic
+          logic
+          from_copy = out_q[a][sel] &&
               (out_op_q[a][sel] inside {REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL});
           automatic cstate_e prior = from_copy ? copy_q[a][sel] : cache_q[a][sel];
           automatic cstate_e next = prior;
@@ -813,6 +815,7 @@ module nhn_formal_tb
   trk_mask_t snooped_q;
   trk_mask_t chained_q;
   logic      snoop_done;
+  logic      chained;
   logic      back_invalidation;
   logic      chain_done;
   logic      granted_retry;
@@ -842,9 +845,11 @@ module nhn_formal_tb
 
   always_comb begin
     snoop_done = 1'b0;
+    chained    = 1'b0;
     chain_done = 1'b0;
     for (int t = 0; t < NumTrackers; t++) begin
       snoop_done = snoop_done || (snooped_q[t] && (trk_phase[t] == TRK_IDLE));
+      chained    = chained || (trk_phase[t] == TRK_CHAIN);
       chain_done = chain_done || (chained_q[t] && (trk_phase[t] == TRK_EXEC));
     end
 
@@ -892,6 +897,7 @@ module nhn_formal_tb
       f_answer_bound : assert (answered);
       f_snoop_done : cover (snoop_done);
       f_back_invalidation : cover (back_invalidation);
+      f_chained : cover (chained);
       f_chain_done : cover (chain_done);
       f_granted_retry : cover (granted_retry);
       f_wb_crossing : cover (wb_crossing);
