@@ -721,6 +721,11 @@ operand message must still be sent. Atomics to one line execute one at a time in
 arrival order, like any other requests, and a later request to the line reads
 the new value. Atomics to different lines execute concurrently.
 
+In the formal build, with agents that send every waiting message within 10 cycles in
+which they hold its channel's credit and return each SNP, RSP_OUT and DAT_OUT credit in
+the cycle after the flit that used it, a request that is not retried receives its last
+completion message within 256 cycles of being sent.
+
 Requests that meet
 ------------------
 
@@ -901,6 +906,10 @@ RSP_OUT and DAT_OUT traffic and resends within S.
 * A granted request completes within S + 2 H cycles of its CreditGrant. The
   tracker its grant holds may still be draining when the grant is sent, and it
   frees within H.
+
+With the same agents and the I/O port idle, an agent of the formal build that holds a
+retried request and no grant of its class receives a CreditGrant of that class within
+128 cycles.
 
 No class starves while a higher class is busy, because each of these bounds is
 independent of the load of the other classes.

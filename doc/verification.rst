@@ -3,41 +3,53 @@ Proofs and coverage
 The formal build (2 agents, 4 trackers, one 2-way set, ``rtl/nhn_formal.f``) is
 checked by SymbiYosys through a harness, ``formal/nhn_formal_tb.sv``, that places
 ``nhn_top`` between two model agents and a model memory. ``make formal`` runs the
-proof tasks of ``formal/nhn_formal.sby`` and then runs the same harness in Verilator
-with its choices drawn at random, where every property is checked again as a
-concurrent assertion. ``make coverage`` reports the line, branch and cover-point
-coverage of the last ``make test``. CI runs both after the tests.
+``bmc`` task of ``formal/nhn_formal.sby`` and, beside it, the same harness in
+Verilator with its choices drawn at random, where every property is checked again as a
+concurrent assertion. ``make formal-deep`` runs the ``cover`` and ``deep`` tasks,
+which take too long for CI. ``make coverage`` reports the line, branch and cover-point
+coverage of the last ``make test``. CI runs ``make formal`` and ``make coverage``
+after the tests.
 
 Formal harness
 --------------
 
-Each agent keeps its MOESI state for two lines, both in the single SF set. The agents
-follow the agent rules and the snoop table of the specification, and send only a
-subset of the legal requests:
+Each agent keeps its MOESI state for three lines, all in the single SF set, so that
+a third line held at once forces an eviction. The agents follow the agent rules and
+the snoop table of the specification and send every request type:
 
-* ReadShared, ReadUnique, CleanInvalid and MakeInvalid from I
+* ReadShared, ReadUnique, CleanInvalid, MakeInvalid and the seven atomics from I
 * CleanUnique and MakeUnique from S or O
-* WriteBackFull from M or O, with snoops answered from the copy-back buffer until
-  CompDBIDResp, and then CopyBack or CopyCancel as the snoops left the line
-* Evict from E or S, and the silent drop of an E or S line
+* WriteBackFull and WriteCleanFull from M or O, with snoops answered from the
+  copy-back buffer until CompDBIDResp, and then CopyBack or CopyCancel as the snoops
+  left the line
+* CleanShared from I, S or E
+* Evict from E or S
 
-A retried request is resent with ``granted`` set as soon as the agent holds a grant
-of its class. An agent returns its SNP, RSP_OUT and DAT_OUT credits one per cycle,
-offers two slots on each, and sends a waiting snoop response, CompAck or data beat
-whenever it holds the credit, in an order chosen by the solver. A request is held
-back in the cycle in which a snoop to its line arrives. The memory is always ready,
-answers reads and writes in issue order, and returns free read data.
+An agent may also drop an E or S line silently and store to an E line, which takes it
+to M without a request. After CompDBIDResp for an atomic it sends the two beats of
+its operand, and it sends no CompAck for the CompData. A retried request is resent
+with ``granted`` set as soon as the agent holds a grant of its class. A request is
+held back in the cycle in which a snoop to its line arrives.
 
-The harness does not send WriteCleanFull, CleanShared or atomics, and leaves the I/O
-port and the APB port idle, so the connect sequencer, the I/O line operations and the
-atomic unit are not exercised.
+The agents are fair. An agent returns its SNP, RSP_OUT and DAT_OUT credits one per
+cycle, offers two slots on each, and sends a waiting snoop response, CompAck or data
+beat whenever it holds the credit, in an order chosen by the solver. Once a message
+has waited 4 cycles with the credit at hand, the oldest waiting message of the
+channel goes first, so every message leaves within 10 such cycles.
+
+The memory is always ready and answers reads and writes in issue order, one cycle
+after the address at the earliest. Read data, operands and copy-back data are zero,
+because no property depends on data and the payloads only slow the solver. The I/O
+port and the APB port are idle, so the connect sequencer and the I/O line operations
+are not exercised.
 
 Properties
 ----------
 
 Inclusion is stated against the logical SF, which the harness rebuilds from the
 posted writes of P4. A tracker lists an agent while a snoop to it is deferred in the
-tracker or unanswered in the snoop unit.
+tracker or unanswered in the snoop unit, which covers the holders of a line under
+eviction.
 
 .. list-table::
    :header-rows: 1
@@ -57,51 +69,128 @@ tracker or unanswered in the snoop unit.
        256 cycles of being sent.
    * - ``granted``
      - An agent with a retried request and no grant of its class receives a
-       CreditGrant of that class within 64 cycles.
+       CreditGrant of that class within 128 cycles.
+   * - ``answered``
+     - No message of an agent waits more than 10 cycles in which the agent holds the
+       credit of its channel. This checks the fairness of the harness itself.
 
-The two bounds are the harness's own figures for the formal build with these agents
-and this memory. The grant bound of the specification is larger for this build,
-because it scales with the aging threshold of 64 cycles and the longest tracker hold
-time.
+Cover task
+----------
+
+The cover task shows which depth the proof needs to reach the cases that matter. Each
+event is marked in the harness and is reached from reset in the step given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Cover
+     - Event
+     - Step
+   * - ``snoop_done``
+     - A tracker that sent a snoop has its answer and returns to idle.
+     - 23
+   * - ``back_invalidation``
+     - An eviction tracker sends SnpCleanInvalid to an agent that holds the victim.
+     - 27
+   * - ``chained``
+     - A request waits in ``TRK_CHAIN`` behind another request to its line.
+     - 16
+   * - ``chain_done``
+     - A tracker chained behind another request to its line reaches ``TRK_EXEC``.
+     - not reached by 28
+   * - ``granted_retry``
+     - A request is resent with ``granted`` set, after its RetryAck and a CreditGrant.
+     - 18
+   * - ``wb_crossing``
+     - A SnpUnique reaches an agent for the line of its WriteBackFull before
+       CompDBIDResp.
+     - 17
+   * - ``atomic_done``
+     - The last CompData beat of an atomic reaches its requester.
+     - 28
+
+The earliest snoop of the cover traces leaves at step 17 (``wb_crossing``). A snoop
+needs a line that an agent holds. The first CompData reaches an agent at step 12,
+after the SF walk of one row, the first credit, the registered REQ input, the
+pipeline and a memory read, and a request to that line executes only after the
+requester's CompAck. None of these latencies is set by the configuration package of
+the formal build, and the memory model already answers one cycle after the address,
+so this horizon could not be moved. The proof is taken past it instead. The harness
+carries no data payloads, and the memories are mapped to registers before the proof,
+because bitwuzla needs minutes to read a trace back from the array theory.
 
 Results
 -------
+
+The times are wall-clock times on a shared machine of eight cores under heavy load
+(a load average of about 30).
 
 .. list-table::
    :header-rows: 1
 
    * - Check
+     - Target
      - Engine
      - Depth or length
-     - Time
      - Result
-   * - ``bmc`` task, all five properties
+   * - ``bmc`` task, all six properties
+     - ``make formal``
      - smtbmc with bitwuzla
-     - 14 cycles from reset
-     - 58 s
+     - 18 cycles from reset
      - pass
-   * - ``cover`` task, first CompData to an agent
-     - smtbmc with bitwuzla
-     - 14 cycles
-     - 72 s
-     - reached at cycle 12
    * - Verilator run of the harness, concurrent assertions
+     - ``make formal``
      - random choices, seeds 1 and 2
      - 200,000 cycles each
-     - built and run within the step
-     - pass, longest completion 89 cycles, longest wait for a grant 18 cycles
+     - pass, longest completion 113 cycles, longest wait for a grant 102 cycles
+   * - ``cover`` task, the seven events
+     - ``make formal-deep``
+     - smtbmc with bitwuzla
+     - 30 cycles
+     - not run to completion
+   * - ``deep`` task, all six properties
+     - ``make formal-deep``
+     - smtbmc with bitwuzla
+     - 30 cycles from reset
+     - not run to completion
 
-The two proof tasks run side by side, and ``make formal`` took 98 s in all in the
-``.ci/run`` whose figures the coverage section gives.
+``make formal`` took 3 min 58 s and 7 min 42 s in two runs with two jobs. The proof
+task takes almost all of it, and the Verilator build and runs finish beside it. Each
+Verilator run issues about 43,000 requests, 8,700 snoops and 15,600 retries and
+reaches every cover event hundreds of times. It fails if an event is never reached.
 
-The proof is bounded and shallow. The first CompData reaches an agent 12 cycles after
-reset, one cycle later than before the REQ input was registered in the ingress. A
-cover run found no snoop within 13 cycles, because a snoop needs a line that an earlier transaction has granted, so the bounded
-proof of ``included``, ``one_active`` and ``no_error`` covers only the
-first read transactions, and the two bounds are longer than the depth and are not
-reached by it. Deeper traces, snoops, retries, grants and both bounds are checked
-only by the Verilator runs, which issue about 30,000 requests, 10,000 snoops and
-5,000 retries per seed. No unbounded proof (k-induction or PDR) was attempted.
+Inclusion, one active tracker per line and the absence of error reports are proved
+from reset to 18 cycles, which is past ``chained``, ``wb_crossing`` and
+``granted_retry`` but short of the other events. The ``deep`` task is meant to prove
+them to the depth of the cover task, and it has not been run to completion. In trial
+runs of the same model, smtbmc had not finished step 19 after 8 minutes on it, and
+``abc bmc3`` needed 4 minutes for the first 18 steps and almost 10 minutes for step
+19 alone, so a proof to step 30 was out of reach on this machine.
+
+The cover steps come from two runs of the cover task's model. The first, to depth 40
+without ``chained``, reached five events by step 28 in 37 minutes and had not reached
+``chain_done`` when it was stopped after a further 47 minutes on step 28. The
+second reached ``chained`` at step 16. A chained request can execute only after the
+request ahead of it completes and it has passed the pipeline again, so
+``chain_done`` lies well beyond step 16.
+
+Two unbounded proofs were tried and neither finished:
+
+* ``abc pdr`` on all six properties ran for 26 minutes and worked through ten passes
+  up to frame 13 without proving or refuting any of them.
+* k-induction (smtbmc with yices) on ``one_active`` and ``included`` alone, with k =
+  6, failed its induction step. The counterexample starts from a state that cannot be
+  reached from reset, in which a line reaches an agent that neither the SF nor a
+  tracker lists. Ruling such states out needs invariants that tie the SF, the
+  trackers, the snoop unit, the channels in flight and the agents together, and these
+  were not written.
+
+The completion bound (256 cycles) and the grant bound (128 cycles) lie far beyond
+every proof depth, so a bounded proof cannot violate them, and they are checked only
+by the Verilator runs. The bounds are the harness's own figures for this build and
+these agents. The grant bound of the specification is larger, because it scales with
+the aging threshold of 64 cycles and the longest tracker hold time.
 
 Coverage
 --------
