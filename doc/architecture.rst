@@ -59,7 +59,9 @@ Request pipeline
 
 One pass enters per cycle. P0 picks, in priority order, a tracker re-entry (woken
 successor or replay) and a new request from the ingress. A new request that needs a
-tracker takes the lowest free index at P0. A disconnect sweep pass takes P0 when
+tracker takes the lowest free index at P0, and the tracker entry is written from the
+P1 registers in the next cycle. The tracker counts as busy from P1, for the P0 and
+P3 choices and in the counts the ingress reads, as an entry written at P0 would be. A disconnect sweep pass takes P0 when
 neither asks for it, or first once it has waited three cycles, so a sweep of 8192
 sets ends within about 33,000 cycles under full traffic and takes at most a quarter
 of the passes meanwhile. A sweep pass obeys the same-set interlock, reads its set at
@@ -78,10 +80,11 @@ and acts on nothing else.
      - request written to its slot at 0, admission and offer choice at 1
    * - P0
      - 2
-     - arbitration, tracker allocation, SF read issued to the bank
+     - arbitration, tracker choice, SF read issued to the bank
    * - P1
      - 3
-     - macro read, line and set compare against every live tracker
+     - macro read, tracker entry written, line and set compare against every live
+       tracker
    * - P2
      - 4
      - macro output and hazard result registered

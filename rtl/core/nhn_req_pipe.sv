@@ -29,7 +29,7 @@ module nhn_req_pipe
     output logic                          reent_ready_o,
     // tracker allocation at P0
     input  trk_mask_t                     trk_busy_i,
-    input  logic        [         TrkW:0] trk_evict_count_i,
+    input  trk_mask_t                     trk_evict_i,
     output logic                          alloc_valid_o,
     output trk_t                          alloc_trk_o,
     output req_t                          alloc_req_o,
@@ -79,6 +79,12 @@ module nhn_req_pipe
   localparam int unsigned Stages = 4;
   localparam int unsigned WbufDepth = 2;
 
+  // The claims reach at most Stages + 1, so the spare count saturates just above that, which
+  // keeps the adder tree on the P0 ready path three bits wide.
+  localparam int unsigned SpareW = $clog2(Stages + 3);
+
+  typedef logic [SpareW-1:0] spare_t;
+
   // pass registers, P1 to P4
   logic          [Stages:1]               stage_valid_q;
   pipe_kind_e    [Stages:1]               stage_kind_q;
@@ -106,14 +112,14 @@ module nhn_req_pipe
   trk_mask_t                              free_low;
   trk_mask_t                              free_high;
   logic                                   free_any;
-  logic                                   free_single;
+  logic                                   free_many;
   logic                                   alloc_ok;
   trk_t                                   free_low_idx;
   trk_t                                   free_high_idx;
   trk_mask_t                              p4_take_mask;
   trk_mask_t                              replay_wait_q;
-  logic          [TrkW+1:0]               spare_count;
-  logic          [TrkW+1:0]               claim_count;
+  spare_t                                 spare_count;
+  spare_t                                 claim_count;
 
   // P2 and P3
   sf_set_words_t                          p2_words;
@@ -173,6 +179,33 @@ module nhn_req_pipe
     return valid && (kind != PIPE_WALK) && (!has_trk || may_allocate(op));
   endfunction
 
+  function automatic spare_t count_spare(trk_mask_t mask);
+    spare_t            node[2*NumTrackers];
+    logic   [SpareW:0] sum;
+    for (int unsigned leaf = 0; leaf < NumTrackers; leaf++) begin
+      node[NumTrackers+leaf] = spare_t'(mask[leaf]);
+    end
+    for (int unsigned inner = NumTrackers - 1; inner >= 1; inner--) begin
+      sum = {1'b0, node[2*inner]} + {1'b0, node[2*inner+1]};
+      node[inner] = sum[SpareW] ? '1 : sum[SpareW-1:0];
+    end
+    return node[1];
+  endfunction
+
+  function automatic logic at_least_two(trk_mask_t mask);
+    logic any[2*NumTrackers];
+    logic many[2*NumTrackers];
+    for (int unsigned leaf = 0; leaf < NumTrackers; leaf++) begin
+      any[NumTrackers+leaf]  = mask[leaf];
+      many[NumTrackers+leaf] = 1'b0;
+    end
+    for (int unsigned inner = NumTrackers - 1; inner >= 1; inner--) begin
+      any[inner]  = any[2*inner] || any[2*inner+1];
+      many[inner] = many[2*inner] || many[2*inner+1] || (any[2*inner] && any[2*inner+1]);
+    end
+    return many[1];
+  endfunction
+
   for (genvar stage = 1; stage <= Stages; stage++) begin : g_stage_set
     assign stage_set[stage] = line_set(addr_line(stage_req_q[stage].addr));
   end
@@ -204,7 +237,7 @@ module nhn_req_pipe
   assign free_trk = ~trk_busy_i & ~p4_take_mask;
   assign free_low = free_trk & (~free_trk + trk_mask_t'(1));
   assign free_any = (free_trk != '0);
-  assign free_single = free_any && ((free_trk & (free_trk - trk_mask_t'(1))) == '0);
+  assign free_many = at_least_two(free_trk);
 
   always_comb begin
     free_high = '0;
@@ -245,7 +278,7 @@ module nhn_req_pipe
   // taking the eviction tracker that a replay was woken for, and the replay parks again. Only one
   // replay is counted, because misses parked on a pinned set would otherwise hold every request.
   always_comb begin
-    claim_count = (TrkW + 2)'(replay_wait_q != '0) + (TrkW + 2)'(may_allocate(new_req_i.opcode));
+    claim_count = spare_t'(replay_wait_q != '0) + spare_t'(may_allocate(new_req_i.opcode));
     for (int stage = 1; stage < Stages; stage++) begin
       if (may_take(
               stage_valid_q[stage],
@@ -253,14 +286,15 @@ module nhn_req_pipe
               stage_has_trk_q[stage],
               stage_req_q[stage].opcode
           )) begin
-        claim_count = claim_count + (TrkW + 2)'(1);
+        claim_count = claim_count + spare_t'(1);
       end
     end
   end
-  assign spare_count = (TrkW + 2)'(count_trackers(free_trk)) + (TrkW + 2)'(trk_evict_count_i);
+  // live eviction trackers are busy, so the two masks never overlap
+  assign spare_count = count_spare(free_trk | trk_evict_i);
 
   // the last free tracker stays with a P3 pass that may need it
-  assign alloc_ok = free_any && (spare_count > claim_count) && !(free_single && may_take(
+  assign alloc_ok = free_any && (spare_count > claim_count) && (free_many || !may_take(
       stage_valid_q[3], stage_kind_q[3], stage_has_trk_q[3], stage_req_q[3].opcode
   ));
 
@@ -292,9 +326,11 @@ module nhn_req_pipe
   assign new_ready_o = !new_block && !reent_go && !walk_go && (!new_needs_trk_i || alloc_ok);
   assign new_go = new_valid_i && new_ready_o;
 
-  assign alloc_valid_o = new_go && new_needs_trk_i;
-  assign alloc_trk_o = free_low_idx;
-  assign alloc_req_o = new_req_i;
+  // The entry is written from the P1 registers, which keeps the admission compare off its
+  // inputs. The trackers show the tracker as busy from P1, as if written at P0.
+  assign alloc_valid_o = stage_valid_q[1] && (stage_kind_q[1] == PIPE_NEW) && stage_has_trk_q[1];
+  assign alloc_trk_o = stage_trk_q[1];
+  assign alloc_req_o = stage_req_q[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -318,7 +354,7 @@ module nhn_req_pipe
         stage_has_trk_q[1] <= 1'b1;
         stage_trk_q[1]     <= reent_trk_i;
         stage_slot_q[1]    <= '0;
-      end else if (new_go) begin
+      end else begin
         stage_kind_q[1]    <= PIPE_NEW;
         stage_req_q[1]     <= new_req_i;
         stage_has_trk_q[1] <= new_needs_trk_i;
@@ -590,10 +626,12 @@ module nhn_req_pipe
 
   // checks
   `NHN_ASSERT_NEVER(a_pipe_two_entries, (reent_go && new_go) || (walk_go && (reent_go || new_go)))
-  `NHN_ASSERT_NEVER(a_pipe_alloc_busy, alloc_valid_o && trk_busy_i[alloc_trk_o])
-  `NHN_ASSERT_NEVER(a_pipe_alloc_taken, alloc_valid_o && p4_take_mask[alloc_trk_o])
+  `NHN_ASSERT_NEVER(a_pipe_alloc_busy, new_go && new_needs_trk_i && trk_busy_i[free_low_idx])
+  `NHN_ASSERT_NEVER(a_pipe_alloc_taken, new_go && new_needs_trk_i && p4_take_mask[free_low_idx])
   `NHN_ASSERT_NEVER(a_pipe_take_busy, p3_take && trk_busy_i[free_high_idx])
   `NHN_ASSERT_NEVER(a_pipe_take_alloc, p3_take && alloc_valid_o && (alloc_trk_o == free_high_idx))
+  `NHN_ASSERT_NEVER(a_pipe_take_pick,
+                    p3_take && new_go && new_needs_trk_i && (free_low_idx == free_high_idx))
   `NHN_ASSERT_NEVER(a_pipe_act_idle, act_valid_o && !stage_valid_q[Stages])
   `NHN_ASSERT_NEVER(a_pipe_write_idle, p4_sf_write_q && !stage_valid_q[Stages])
   `NHN_ASSERT_NEVER(a_pipe_enter_blocked, (reent_go && reent_block) || (new_go && new_block))

@@ -9,7 +9,7 @@ module nhn_tracker_entry
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    // allocation at P0 and decision at P4
+    // allocation at P1 and decision at P4
     input  logic                           alloc_valid_i,
     input  trk_t                           alloc_trk_i,
     input  req_t                           alloc_req_i,
@@ -130,6 +130,7 @@ module nhn_tracker_entry
   logic                       evict_mine;
   logic                       succ_mine;
   logic                       replay_kick;
+  logic                       alloc_kick;
   logic                       pred_freed;
   logic                       in_exec;
   logic                       copy_back;
@@ -154,6 +155,8 @@ module nhn_tracker_entry
   assign succ_mine = act_valid_i && act_i.has_trk && (act_i.act == ACT_CHAIN) &&
       (act_i.pred == Self);
   assign replay_kick = evict_freed_i || ((freed_sets_i & set_hash_o) != '0);
+  assign alloc_kick = evict_freed_i ||
+      ((freed_sets_i & line_set_hash(addr_line(alloc_req_i.addr))) != '0);
   assign pred_freed = free_all_i[pred_q];
 
   assign in_exec = (phase_q == TRK_EXEC);
@@ -206,7 +209,7 @@ module nhn_tracker_entry
           req_d       = alloc_req_i;
           has_succ_d  = 1'b0;
           pin_valid_d = 1'b0;
-          missed_d    = 1'b0;
+          missed_d    = alloc_kick;
           failed_d    = 1'b0;
           refused_d   = 1'b0;
           work_d      = '0;

@@ -7,7 +7,7 @@ module nhn_trackers
 (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
-    // allocation at P0 and decision at P4
+    // allocation at P1 and decision at P4
     input  logic                                 alloc_valid_i,
     input  trk_t                                 alloc_trk_i,
     input  req_t                                 alloc_req_i,
@@ -15,6 +15,7 @@ module nhn_trackers
     input  pipe_act_t                            act_i,
     // view for the pipeline
     output trk_mask_t                            trk_busy_o,
+    output trk_mask_t                            trk_evict_o,
     output line_t      [NumTrackers-1:0]         trk_line_o,
     output trk_mask_t                            trk_way_valid_o,
     output way_t       [NumTrackers-1:0]         trk_way_o,
@@ -105,6 +106,7 @@ module nhn_trackers
   trk_mask_t                                    has_succ;
   trk_mask_t                                    free_pulse;
   line_t        [NumTrackers-1:0]               line;
+  trk_route_t   [NumTrackers-1:0]               route;
   set_hash_t    [NumTrackers-1:0]               set_hash;
   logic         [NumTrackers-1:0][RspLanes-1:0] ack_take;
 
@@ -143,6 +145,7 @@ module nhn_trackers
   set_hash_t                                    freed_sets;
   logic                                         evict_freed;
   trk_mask_t                                    act_alloc;
+  trk_mask_t                                    alloc_mask;
   trk_t         [   RspLanes-1:0]               ack_trk;
   agent_t       [   RspLanes-1:0]               ack_agent;
 
@@ -241,23 +244,29 @@ module nhn_trackers
         .has_succ_o          (has_succ[trk]),
         .free_o              (free_pulse[trk]),
         .set_hash_o          (set_hash[trk]),
-        .route_o             (trk_route_o[trk])
+        .route_o             (route[trk])
     );
   end
 
   // view for the pipeline
-  // trackers taken at P4 count as busy at once, because P0 may allocate in the same cycle
+  // Trackers taken at P4 count as busy at once, because P0 may allocate in the same cycle. A
+  // chained pass that already holds its tracker is marked too, which changes nothing and keeps
+  // a tracker lookup off the P0 ready path.
   always_comb begin
     act_alloc = '0;
     if (act_valid_i && act_i.evict_valid) begin
       act_alloc[act_i.evict_trk] = 1'b1;
     end
-    if (act_valid_i && act_i.has_trk && (act_i.act == ACT_CHAIN) && !busy[act_i.trk]) begin
+    if (act_valid_i && act_i.has_trk && (act_i.act == ACT_CHAIN)) begin
       act_alloc[act_i.trk] = 1'b1;
     end
   end
 
-  assign trk_busy_o = busy | act_alloc;
+  // a tracker picked at P0 is written at P1 and counts as busy from then on
+  assign alloc_mask = alloc_valid_i ? trk_mask_t'(1) << alloc_trk_i : '0;
+
+  assign trk_busy_o  = busy | act_alloc | alloc_mask;
+  assign trk_evict_o = busy & evict;
 
   // a tracker taken at P4 shows its new line at once, because the P1 compare sees it as busy
   for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_line
@@ -277,6 +286,16 @@ module nhn_trackers
   assign trk_way_valid_o = pin_valid & (busy | (free_pulse & has_succ));
   assign trk_way_o = pin_way;
 
+  // the owner of a tracker written at P1 is shown from P1, with its busy bit
+  for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_route
+    always_comb begin
+      trk_route_o[trk] = route[trk];
+      if (alloc_mask[trk]) begin
+        trk_route_o[trk].src = alloc_req_i.src;
+      end
+    end
+  end
+
   // a refused request's tracker is never a chain tail, so nothing waits behind it
   assign trk_has_succ_o = busy & (has_succ | refused);
   assign trk_free_o = free_pulse;
@@ -285,12 +304,13 @@ module nhn_trackers
 
   // accounting for the ingress
   assign free_count_o = count_trackers(~trk_busy_o);
-  assign evict_count_o = count_trackers(busy & evict);
+  assign evict_count_o = count_trackers(trk_evict_o);
   assign drain_count_o = count_trackers(draining);
   for (genvar class_idx = 0; class_idx < NumClasses; class_idx++) begin : g_class
     trk_mask_t in_class;
     for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_trk
-      assign in_class[trk] = busy[trk] && !evict[trk] && (qos[trk] == class_t'(class_idx));
+      assign in_class[trk] = (busy[trk] && !evict[trk] && (qos[trk] == class_t'(class_idx))) ||
+          (alloc_mask[trk] && (alloc_req_i.qos == class_t'(class_idx)));
     end
     assign class_count_o[class_idx] = count_trackers(in_class);
   end

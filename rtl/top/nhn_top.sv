@@ -162,6 +162,7 @@ module nhn_top
   // tracker view and events
   logic                                  init_done;
   trk_mask_t                             trk_busy;
+  trk_mask_t                             trk_evict;
   line_t       [NumTrackers-1:0]         trk_line;
   trk_mask_t                             trk_way_valid;
   way_t        [NumTrackers-1:0]         trk_way;
@@ -364,7 +365,7 @@ module nhn_top
       .reent_req_i       (reent_req),
       .reent_ready_o     (reent_ready),
       .trk_busy_i        (trk_busy),
-      .trk_evict_count_i (trk_evict_count),
+      .trk_evict_i       (trk_evict),
       .alloc_valid_o     (alloc_valid),
       .alloc_trk_o       (alloc_trk),
       .alloc_req_o       (alloc_req),
@@ -411,6 +412,7 @@ module nhn_top
       .act_valid_i       (act_valid),
       .act_i             (act),
       .trk_busy_o        (trk_busy),
+      .trk_evict_o       (trk_evict),
       .trk_line_o        (trk_line),
       .trk_way_valid_o   (trk_way_valid),
       .trk_way_o         (trk_way),

@@ -180,6 +180,9 @@ module nhn_sf_pipe_tb;
   longint       init_done_cycle;
   bit           in_reset;
   bit           hold_trackers;
+  bit           alloc_due;
+  int           alloc_due_trk;
+  req_t         alloc_due_req;
   int           free_delay_min;
   int           free_delay_max;
   int           trk_margin;
@@ -351,6 +354,7 @@ module nhn_sf_pipe_tb;
   endfunction
 
   function automatic void tb_clear();
+    alloc_due = 1'b0;
     for (int index = 0; index < num_trk; index++) begin
       p3_claim_cycle[index] = -10;
       trk_tab[index] = '{default: '0};
@@ -590,6 +594,19 @@ module nhn_sf_pipe_tb;
     pass_t entering;
     bit taken;
     taken = 1'b0;
+    // the tracker picked at P0 is written one cycle later
+    if (alloc_due) begin
+      if (!alloc_valid) begin
+        error("no tracker allocated in the cycle after a request that needs one");
+      end else if (int'(alloc_trk) != alloc_due_trk) begin
+        error($sformatf("allocated tracker %0d, lowest free was %0d", alloc_trk, alloc_due_trk));
+      end else if (alloc_req != alloc_due_req) begin
+        error("alloc_req_o differs from the accepted request");
+      end
+    end else if (alloc_valid) begin
+      error("alloc_valid_o without a request accepted in the cycle before");
+    end
+    alloc_due = 1'b0;
     if (reent_valid && reent_ready) begin
       entering.cycle = cycle;
       entering.kind = reent_kind;
@@ -603,7 +620,6 @@ module nhn_sf_pipe_tb;
       if (new_valid) begin
         reent_wins++;
       end
-      if (alloc_valid) error("tracker allocated for a re-entry");
     end
     if (new_valid && new_ready) begin
       if (taken) begin
@@ -618,21 +634,19 @@ module nhn_sf_pipe_tb;
       if (new_needs_trk) begin
         int expected;
         expected = lowest_free();
-        if (!alloc_valid) begin
-          error("no tracker allocated for a request that needs one");
-        end else if (int'(alloc_trk) != expected) begin
-          error($sformatf("allocated tracker %0d, lowest free is %0d", alloc_trk, expected));
-        end else if (alloc_req != new_req) begin
-          error("alloc_req_o differs from the accepted request");
+        if (expected < 0) begin
+          error("request that needs a tracker accepted with none free");
+          expected = 0;
         end
+        alloc_due = 1'b1;
+        alloc_due_trk = expected;
+        alloc_due_req = new_req;
         entering.has_trk = 1'b1;
-        entering.trk = alloc_trk;
-        trk_tab[alloc_trk].busy = 1'b1;
-        trk_tab[alloc_trk].req = new_req;
-        trk_tab[alloc_trk].line = addr_line(new_req.addr);
-        trk_tab[alloc_trk].slot = new_slot;
-      end else if (alloc_valid) begin
-        error("tracker allocated for a tracker-less Evict");
+        entering.trk = trk_t'(expected);
+        trk_tab[expected].busy = 1'b1;
+        trk_tab[expected].req = new_req;
+        trk_tab[expected].line = addr_line(new_req.addr);
+        trk_tab[expected].slot = new_slot;
       end
       void'(offers.pop_front());
       taken = 1'b1;
@@ -641,8 +655,6 @@ module nhn_sf_pipe_tb;
       end
       stream_last_p0 = cycle;
       stream_p0_count++;
-    end else if (alloc_valid) begin
-      error("alloc_valid_o without an accepted request");
     end
     if (taken) begin
       set_t set;
