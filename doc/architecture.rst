@@ -124,7 +124,11 @@ A woken successor keeps its predecessor's way pin until its own pass has
 decided, so the line cannot be evicted between the wake and the re-entry. A
 tracker keeps its pin through its free cycle, and the successor takes it over at
 the end of that cycle, whether it was already chained or is chained at P4 in
-that cycle. The P2 pin mask counts a freeing tracker's pin while it has a
+that cycle. A chained successor keeps a copy of its predecessor's pin, which is
+loaded when it chains and follows every later P4 decision for the predecessor.
+A tracker frees only after a P4 decision of its own that came after any wake, so
+the copy equals the pin it frees with, and no tracker has to select another's pin
+state. The copy is not shown while the successor waits. The P2 pin mask counts a freeing tracker's pin while it has a
 successor, because a pass whose P2 falls in the free cycle would otherwise see
 the way unpinned. A pin is dropped in the cycle after the free cycle, so a
 successor chained later finds none to take.

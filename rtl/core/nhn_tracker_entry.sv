@@ -20,8 +20,6 @@ module nhn_tracker_entry
     input  way_t                           act_pred_pin_way_i,
     // trackers freed this cycle
     input  trk_mask_t                      free_all_i,
-    input  trk_mask_t                      pin_valid_all_i,
-    input  way_t         [NumTrackers-1:0] pin_way_all_i,
     input  set_hash_t                      freed_sets_i,
     input  logic                           evict_freed_i,
     // events
@@ -132,6 +130,7 @@ module nhn_tracker_entry
   logic                       replay_kick;
   logic                       alloc_kick;
   logic                       pred_freed;
+  logic                       pred_act;
   logic                       in_exec;
   logic                       copy_back;
   logic                       comp_op;
@@ -158,6 +157,7 @@ module nhn_tracker_entry
   assign alloc_kick = evict_freed_i ||
       ((freed_sets_i & line_set_hash(addr_line(alloc_req_i.addr))) != '0);
   assign pred_freed = free_all_i[pred_q];
+  assign pred_act = act_valid_i && act_i.has_trk && (act_i.trk == pred_q);
 
   assign in_exec = (phase_q == TRK_EXEC);
   assign copy_back = req_q.opcode inside {REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL};
@@ -240,16 +240,11 @@ module nhn_tracker_entry
           missed_d   = 1'b0;
           failed_d   = 1'b0;
           refused_d  = 1'b0;
-          work_d     = '0;
-          pred_d     = act_i.pred;
-          if (act_pred_gone_i) begin
-            phase_d     = TRK_WAKE;
-            pin_valid_d = act_pred_pin_valid_i;
-            pin_way_d   = act_pred_pin_way_i;
-          end else begin
-            phase_d     = TRK_CHAIN;
-            pin_valid_d = 1'b0;
-          end
+          work_d      = '0;
+          pred_d      = act_i.pred;
+          phase_d     = act_pred_gone_i ? TRK_WAKE : TRK_CHAIN;
+          pin_valid_d = act_pred_pin_valid_i;
+          pin_way_d   = act_pred_pin_way_i;
         end
       end
 
@@ -285,15 +280,10 @@ module nhn_tracker_entry
               snp_targets_d    = act_i.snp_targets;
             end
             ACT_CHAIN: begin
-              pred_d = act_i.pred;
-              if (act_pred_gone_i) begin
-                phase_d     = TRK_WAKE;
-                pin_valid_d = act_pred_pin_valid_i;
-                pin_way_d   = act_pred_pin_way_i;
-              end else begin
-                phase_d     = TRK_CHAIN;
-                pin_valid_d = 1'b0;
-              end
+              pred_d      = act_i.pred;
+              phase_d     = act_pred_gone_i ? TRK_WAKE : TRK_CHAIN;
+              pin_valid_d = act_pred_pin_valid_i;
+              pin_way_d   = act_pred_pin_way_i;
             end
             ACT_REPLAY: begin
               pin_valid_d = 1'b0;
@@ -327,12 +317,16 @@ module nhn_tracker_entry
         end
       end
 
-      // the successor holds its predecessor's way until its own pass has decided
+      // A waiting successor keeps a hidden copy of its predecessor's pin, updated by the
+      // predecessor's decisions at P4. A tracker frees only after a decision of its own, so the
+      // copy is the pin it frees with, and it is shown from then until this pass decides.
       TRK_CHAIN: begin
+        if (pred_act) begin
+          pin_valid_d = act_i.way_valid && (act_i.act inside {ACT_EXECUTE, ACT_COMPLETE});
+          pin_way_d   = act_i.way;
+        end
         if (pred_freed) begin
-          phase_d     = TRK_WAKE;
-          pin_valid_d = pin_valid_all_i[pred_q];
-          pin_way_d   = pin_way_all_i[pred_q];
+          phase_d = TRK_WAKE;
         end
       end
 
@@ -597,7 +591,7 @@ module nhn_tracker_entry
   ));
   assign ack_wait_o = in_exec && work_q.ack_wait;
   assign refused_o = refused_q;
-  assign pin_valid_o = pin_valid_q;
+  assign pin_valid_o = pin_valid_q && (phase_q != TRK_CHAIN);
   assign pin_way_o = pin_way_q;
   assign has_succ_o = has_succ_q;
   assign free_o = free_q;

@@ -183,8 +183,6 @@ module nhn_trackers
         .act_pred_pin_valid_i(pin_valid[act_i.pred]),
         .act_pred_pin_way_i  (pin_way[act_i.pred]),
         .free_all_i          (free_pulse),
-        .pin_valid_all_i     (pin_valid),
-        .pin_way_all_i       (pin_way),
         .freed_sets_i        (freed_sets),
         .evict_freed_i       (evict_freed),
         .snp_done_i          (snp_done_i[trk]),
@@ -635,6 +633,17 @@ module nhn_trackers
       end
     end
   end
+
+  // a woken successor holds exactly the pin its predecessor frees with
+  trk_mask_t pin_copy_stale;
+
+  for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_pin_copy
+    assign pin_copy_stale[trk] = busy[trk] && (phase[trk] == TRK_CHAIN) &&
+        free_pulse[pred[trk]] && ((g_entry[trk].u_entry.pin_valid_q != pin_valid[pred[trk]]) ||
+        (pin_valid[pred[trk]] && (g_entry[trk].u_entry.pin_way_q != pin_way[pred[trk]])));
+  end
+
+  `NHN_ASSERT_NEVER(a_pin_copy, pin_copy_stale != '0)
 
   `NHN_ASSERT_NEVER(a_chain_dangling, chain_dangling != '0)
   `NHN_ASSERT_NEVER(a_succ_link, succ_miscount != '0)
