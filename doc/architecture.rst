@@ -180,8 +180,9 @@ Comp in a queue per agent, as deep as the agent's REQ credits, and compares the
 pass with its own agent's queue. Every tracker reports whether its request is
 still outstanding for its agent. This holds from allocation, through chaining,
 parking and replay, until its last Comp or CompDBIDResp has been sent and, for
-reads, CleanUnique and MakeUnique, its CompAck has been taken. An atomic counts
-for as long as its tracker is busy, because its CompData is not tracked there.
+reads, CleanUnique and MakeUnique, its CompAck has been taken. An atomic stops
+counting once its CompData has been handed to the data path, although its tracker
+still writes the line, and a later request to the line is then chained behind it.
 Eviction trackers and requests of the I/O port never count.
 
 A request may legally follow its CompAck closely, and that CompAck can still be

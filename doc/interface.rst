@@ -1255,10 +1255,43 @@ Errors that depend on a transaction (``ERR_IDLE_TRK``, ``ERR_NOT_SNOOPED``,
 when the request leaves the request pipeline, and the others when the flit is at
 the port or the AXI response is taken.
 
-``ERR_SECOND_REQ`` is missed when the earlier request waits for its CompAck
-while the agent has any CompAck in its RSP_IN buffer. When both requests wait in
-the REQ buffer together, the one that reaches the pipeline second is refused,
-which can be the earlier one if it has the lower class.
+``ERR_SECOND_REQ`` is reported for a request when an earlier request from the same
+agent to the same line still counts as outstanding at the home in the cycle the
+later one is compared in the request pipeline. The earlier request counts from its
+acceptance until the event below, except that a request with only its CompAck left
+does not count while its agent has a CompAck of any transaction in its RSP_IN
+buffer. A request sent after the earlier one has completed under the agent rules is
+therefore never refused.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Earlier request
+     - Counts until
+   * - ReadShared, ReadUnique, CleanUnique, MakeUnique
+     - its CompAck has left the RSP_IN buffer
+   * - WriteBackFull, WriteCleanFull
+     - its CompDBIDResp is queued for RSP_OUT
+   * - CleanShared, CleanInvalid, MakeInvalid, refused request
+     - its Comp is queued for RSP_OUT
+   * - Evict
+     - its Comp has been sent on RSP_OUT, or is queued for RSP_OUT if the Evict
+       waited behind another request to the line
+   * - Atomic
+     - its CompData is queued for DAT_OUT
+
+A second request is not detected in two cases, and is then chained behind the
+earlier request like a request from another agent:
+
+* The earlier request has only its CompAck left, and the agent has at least one
+  CompAck in its RSP_IN buffer in the comparison cycle, because the home cannot
+  tell whether that CompAck is the earlier request's own.
+* The second request is compared after the earlier request's completion was
+  queued but before the agent received it.
+
+When both requests wait in the REQ buffer together, the one that reaches the
+pipeline second is refused, which can be the earlier one if it has the lower class.
 
 The logged source is the agent that sent the flit, the requester for
 ``ERR_MEM_READ`` (``NumAgents`` for the I/O port), and 0 for ``ERR_MEM_WRITE``. The

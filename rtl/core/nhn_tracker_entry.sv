@@ -146,6 +146,7 @@ module nhn_tracker_entry
   logic                       data_pending;
   logic                       dbid_ready;
   logic                       comp_ready;
+  logic                       cdata_left;
 
   // decode of the shared buses
   assign alloc_mine = alloc_valid_i && (alloc_trk_i == Self);
@@ -584,11 +585,11 @@ module nhn_tracker_entry
   assign src_o = req_q.src;
 
   // The request stays outstanding for its agent until its last completion has been sent and any
-  // CompAck received. An atomic's CompData is not tracked here, so an atomic counts while busy.
+  // CompAck received. An atomic is done for its agent once its CompData is granted, although
+  // its tracker still writes the line.
+  assign cdata_left = atomic_op && (work_q.merging || work_q.alu_wait || work_q.cdata_send);
   assign open_o = busy_o && !evict_q && agent_src && !(in_exec && !work_q.comp_send &&
-      !work_q.dbid_send && !work_q.ack_wait && !is_atomic(
-      req_q.opcode
-  ));
+      !work_q.dbid_send && !work_q.ack_wait && !cdata_left);
   assign ack_wait_o = in_exec && work_q.ack_wait;
   assign refused_o = refused_q;
   assign pin_valid_o = pin_valid_q && (phase_q != TRK_CHAIN);

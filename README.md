@@ -321,13 +321,11 @@ Each line names what fails or is missing and why.
   build's SF-full streaming figures are 0.111 to 0.114 against 0.11, so neither has
   margin for another cycle on the miss path.
 - A second request to a line from one agent is missed when the first request waits
-  for its CompAck while the agent has any CompAck buffered in RSP_IN, as the
-  specification allows. `second_req_ack_buffered` saw the miss only with that CompAck
-  one cycle after the request. An atomic counts as outstanding for as long as its
-  tracker is busy, so a legal request sent right after its CompData could be refused;
-  `second_req_after_atomic` saw no refusal in 24 cases, but no test reaches a tracker
-  that outlives its CompData. The request-pipeline unit bench ties the hazard inputs
-  off.
+  only for its CompAck while the agent has any CompAck buffered in RSP_IN, and when it
+  arrives after the first request's completion was queued but before the agent could
+  have received it. The specification lists both cases. `second_req_ack_buffered` saw
+  the first case only with that CompAck one cycle after the request. The
+  request-pipeline unit bench ties the hazard inputs off.
 - The I/O port's bandwidth against the 120-cycle memory is bounded by its line slots
   (8 or 4, each held about 130 cycles by a read) to about 0.05 lines per cycle in the
   large build (0.022 in the small build), well under the 0.25 lines per cycle of its
