@@ -60,11 +60,17 @@ Request pipeline
 One pass enters per cycle. P0 picks, in priority order, a tracker re-entry (woken
 successor or replay) and a new request from the ingress. A new request that needs a
 tracker takes the lowest free index at P0, and the tracker entry is written from the
-P1 registers in the next cycle. The tracker counts as busy from P1, for the P0 and
-P3 choices and in the counts the ingress reads, as an entry written at P0 would be. A disconnect sweep pass takes P0 when
-neither asks for it, or first once it has waited three cycles, so a sweep of 8192
-sets ends within about 33,000 cycles under full traffic and takes at most a quarter
-of the passes meanwhile. A sweep pass obeys the same-set interlock, reads its set at
+P1 registers in the next cycle, which keeps the admission compare off the entry
+inputs. The tracker counts as busy from P1 for the P0 and P3 choices, and its owner
+and class are in the counts the ingress and the control unit read from then on, as
+for an entry written at P0. No other pass to the line reaches its P1 compare before
+the entry is written, because the same-set interlock holds it at P0 until this pass
+has left P4.
+
+A disconnect sweep pass takes P0 when neither a re-entry nor a new request asks for
+it, or first once it has waited three cycles, so a sweep of 8192 sets ends within
+about 33,000 cycles under full traffic and takes at most a quarter of the passes
+meanwhile. A sweep pass obeys the same-set interlock, reads its set at
 P0 like any pass, and at P3 ``nhn_sf_sweep`` removes the disconnecting agents from
 every way, so it is written at P4 with the tree bits unchanged. It takes no tracker
 and acts on nothing else.
@@ -124,14 +130,16 @@ A woken successor keeps its predecessor's way pin until its own pass has
 decided, so the line cannot be evicted between the wake and the re-entry. A
 tracker keeps its pin through its free cycle, and the successor takes it over at
 the end of that cycle, whether it was already chained or is chained at P4 in
-that cycle. A chained successor keeps a copy of its predecessor's pin, which is
-loaded when it chains and follows every later P4 decision for the predecessor.
-A tracker frees only after a P4 decision of its own that came after any wake, so
-the copy equals the pin it frees with, and no tracker has to select another's pin
-state. The copy is not shown while the successor waits. The P2 pin mask counts a freeing tracker's pin while it has a
+that cycle. The P2 pin mask counts a freeing tracker's pin while it has a
 successor, because a pass whose P2 falls in the free cycle would otherwise see
 the way unpinned. A pin is dropped in the cycle after the free cycle, so a
 successor chained later finds none to take.
+
+A chained successor keeps a copy of its predecessor's pin, which is loaded when it
+chains and follows every later P4 decision for the predecessor. A tracker frees
+only after a P4 decision of its own that came after any wake, so the copy equals
+the pin it frees with, and no tracker has to select the pin of another. The copy is
+not shown while the successor waits.
 
 Only new passes look for a chain tail. A re-entry (WAKE or REPLAY) is already
 the oldest transaction on its line, and every other live tracker on the line is

@@ -163,7 +163,12 @@ What the cut-down model leaves out: several ways and sets, so the pseudo-LRU
 order and reads of other sets during a write-buffer drain are not covered (a
 run with one agent, two sets, two ways and four lines found no error in 319,412
 states). Snoops, memory and data are abstracted into one completion event per
-tracker.
+tracker. The model writes a new tracker at P0. The RTL writes the entry from the P1
+registers and shows the tracker as busy from P1, and the same-set interlock keeps
+every other pass to the line out of P1 until then, so the difference cannot be seen
+by the pipeline. The model hands a successor its predecessor's pin when the
+predecessor frees. The RTL's successor keeps a copy instead, and a simulation
+assertion in the trackers checks that the copy equals that pin in the free cycle.
 
 Findings
 --------
