@@ -59,10 +59,18 @@ Request pipeline
 
 One pass enters per cycle. P0 picks, in priority order, a tracker re-entry (woken
 successor or replay) and a new request from the ingress. A new request that needs a
-tracker takes the lowest free index at P0. A disconnect sweep pass takes P0 when
-neither asks for it, or first once it has waited three cycles, so a sweep of 8192
-sets ends within about 33,000 cycles under full traffic and takes at most a quarter
-of the passes meanwhile. A sweep pass obeys the same-set interlock, reads its set at
+tracker takes the lowest free index at P0, and the tracker entry is written from the
+P1 registers in the next cycle, which keeps the admission compare off the entry
+inputs. The tracker counts as busy from P1 for the P0 and P3 choices, and its owner
+and class are in the counts the ingress and the control unit read from then on, as
+for an entry written at P0. No other pass to the line reaches its P1 compare before
+the entry is written, because the same-set interlock holds it at P0 until this pass
+has left P4.
+
+A disconnect sweep pass takes P0 when neither a re-entry nor a new request asks for
+it, or first once it has waited three cycles, so a sweep of 8192 sets ends within
+about 33,000 cycles under full traffic and takes at most a quarter of the passes
+meanwhile. A sweep pass obeys the same-set interlock, reads its set at
 P0 like any pass, and at P3 ``nhn_sf_sweep`` removes the disconnecting agents from
 every way, so it is written at P4 with the tree bits unchanged. It takes no tracker
 and acts on nothing else.
@@ -78,10 +86,11 @@ and acts on nothing else.
      - request written to its slot at 0, admission and offer choice at 1
    * - P0
      - 2
-     - arbitration, tracker allocation, SF read issued to the bank
+     - arbitration, tracker choice, SF read issued to the bank
    * - P1
      - 3
-     - macro read, line and set compare against every live tracker
+     - macro read, tracker entry written, line and set compare against every live
+       tracker
    * - P2
      - 4
      - macro output and hazard result registered
@@ -125,6 +134,12 @@ that cycle. The P2 pin mask counts a freeing tracker's pin while it has a
 successor, because a pass whose P2 falls in the free cycle would otherwise see
 the way unpinned. A pin is dropped in the cycle after the free cycle, so a
 successor chained later finds none to take.
+
+A chained successor keeps a copy of its predecessor's pin, which is loaded when it
+chains and follows every later P4 decision for the predecessor. A tracker frees
+only after a P4 decision of its own that came after any wake, so the copy equals
+the pin it frees with, and no tracker has to select the pin of another. The copy is
+not shown while the successor waits.
 
 Only new passes look for a chain tail. A re-entry (WAKE or REPLAY) is already
 the oldest transaction on its line, and every other live tracker on the line is
@@ -173,8 +188,9 @@ Comp in a queue per agent, as deep as the agent's REQ credits, and compares the
 pass with its own agent's queue. Every tracker reports whether its request is
 still outstanding for its agent. This holds from allocation, through chaining,
 parking and replay, until its last Comp or CompDBIDResp has been sent and, for
-reads, CleanUnique and MakeUnique, its CompAck has been taken. An atomic counts
-for as long as its tracker is busy, because its CompData is not tracked there.
+reads, CleanUnique and MakeUnique, its CompAck has been taken. An atomic stops
+counting once its CompData has been handed to the data path, although its tracker
+still writes the line, and a later request to the line is then chained behind it.
 Eviction trackers and requests of the I/O port never count.
 
 A request may legally follow its CompAck closely, and that CompAck can still be

@@ -9,7 +9,7 @@ module nhn_tracker_entry
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    // allocation at P0 and decision at P4
+    // allocation at P1 and decision at P4
     input  logic                           alloc_valid_i,
     input  trk_t                           alloc_trk_i,
     input  req_t                           alloc_req_i,
@@ -20,8 +20,6 @@ module nhn_tracker_entry
     input  way_t                           act_pred_pin_way_i,
     // trackers freed this cycle
     input  trk_mask_t                      free_all_i,
-    input  trk_mask_t                      pin_valid_all_i,
-    input  way_t         [NumTrackers-1:0] pin_way_all_i,
     input  set_hash_t                      freed_sets_i,
     input  logic                           evict_freed_i,
     // events
@@ -130,7 +128,9 @@ module nhn_tracker_entry
   logic                       evict_mine;
   logic                       succ_mine;
   logic                       replay_kick;
+  logic                       alloc_kick;
   logic                       pred_freed;
+  logic                       pred_act;
   logic                       in_exec;
   logic                       copy_back;
   logic                       comp_op;
@@ -146,6 +146,7 @@ module nhn_tracker_entry
   logic                       data_pending;
   logic                       dbid_ready;
   logic                       comp_ready;
+  logic                       cdata_left;
 
   // decode of the shared buses
   assign alloc_mine = alloc_valid_i && (alloc_trk_i == Self);
@@ -154,7 +155,10 @@ module nhn_tracker_entry
   assign succ_mine = act_valid_i && act_i.has_trk && (act_i.act == ACT_CHAIN) &&
       (act_i.pred == Self);
   assign replay_kick = evict_freed_i || ((freed_sets_i & set_hash_o) != '0);
+  assign alloc_kick = evict_freed_i ||
+      ((freed_sets_i & line_set_hash(addr_line(alloc_req_i.addr))) != '0);
   assign pred_freed = free_all_i[pred_q];
+  assign pred_act = act_valid_i && act_i.has_trk && (act_i.trk == pred_q);
 
   assign in_exec = (phase_q == TRK_EXEC);
   assign copy_back = req_q.opcode inside {REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL};
@@ -206,7 +210,7 @@ module nhn_tracker_entry
           req_d       = alloc_req_i;
           has_succ_d  = 1'b0;
           pin_valid_d = 1'b0;
-          missed_d    = 1'b0;
+          missed_d    = alloc_kick;
           failed_d    = 1'b0;
           refused_d   = 1'b0;
           work_d      = '0;
@@ -237,16 +241,11 @@ module nhn_tracker_entry
           missed_d   = 1'b0;
           failed_d   = 1'b0;
           refused_d  = 1'b0;
-          work_d     = '0;
-          pred_d     = act_i.pred;
-          if (act_pred_gone_i) begin
-            phase_d     = TRK_WAKE;
-            pin_valid_d = act_pred_pin_valid_i;
-            pin_way_d   = act_pred_pin_way_i;
-          end else begin
-            phase_d     = TRK_CHAIN;
-            pin_valid_d = 1'b0;
-          end
+          work_d      = '0;
+          pred_d      = act_i.pred;
+          phase_d     = act_pred_gone_i ? TRK_WAKE : TRK_CHAIN;
+          pin_valid_d = act_pred_pin_valid_i;
+          pin_way_d   = act_pred_pin_way_i;
         end
       end
 
@@ -282,15 +281,10 @@ module nhn_tracker_entry
               snp_targets_d    = act_i.snp_targets;
             end
             ACT_CHAIN: begin
-              pred_d = act_i.pred;
-              if (act_pred_gone_i) begin
-                phase_d     = TRK_WAKE;
-                pin_valid_d = act_pred_pin_valid_i;
-                pin_way_d   = act_pred_pin_way_i;
-              end else begin
-                phase_d     = TRK_CHAIN;
-                pin_valid_d = 1'b0;
-              end
+              pred_d      = act_i.pred;
+              phase_d     = act_pred_gone_i ? TRK_WAKE : TRK_CHAIN;
+              pin_valid_d = act_pred_pin_valid_i;
+              pin_way_d   = act_pred_pin_way_i;
             end
             ACT_REPLAY: begin
               pin_valid_d = 1'b0;
@@ -324,12 +318,16 @@ module nhn_tracker_entry
         end
       end
 
-      // the successor holds its predecessor's way until its own pass has decided
+      // A waiting successor keeps a hidden copy of its predecessor's pin, updated by the
+      // predecessor's decisions at P4. A tracker frees only after a decision of its own, so the
+      // copy is the pin it frees with, and it is shown from then until this pass decides.
       TRK_CHAIN: begin
+        if (pred_act) begin
+          pin_valid_d = act_i.way_valid && (act_i.act inside {ACT_EXECUTE, ACT_COMPLETE});
+          pin_way_d   = act_i.way;
+        end
         if (pred_freed) begin
-          phase_d     = TRK_WAKE;
-          pin_valid_d = pin_valid_all_i[pred_q];
-          pin_way_d   = pin_way_all_i[pred_q];
+          phase_d = TRK_WAKE;
         end
       end
 
@@ -587,14 +585,14 @@ module nhn_tracker_entry
   assign src_o = req_q.src;
 
   // The request stays outstanding for its agent until its last completion has been sent and any
-  // CompAck received. An atomic's CompData is not tracked here, so an atomic counts while busy.
+  // CompAck received. An atomic is done for its agent once its CompData is granted, although
+  // its tracker still writes the line.
+  assign cdata_left = atomic_op && (work_q.merging || work_q.alu_wait || work_q.cdata_send);
   assign open_o = busy_o && !evict_q && agent_src && !(in_exec && !work_q.comp_send &&
-      !work_q.dbid_send && !work_q.ack_wait && !is_atomic(
-      req_q.opcode
-  ));
+      !work_q.dbid_send && !work_q.ack_wait && !cdata_left);
   assign ack_wait_o = in_exec && work_q.ack_wait;
   assign refused_o = refused_q;
-  assign pin_valid_o = pin_valid_q;
+  assign pin_valid_o = pin_valid_q && (phase_q != TRK_CHAIN);
   assign pin_way_o = pin_way_q;
   assign has_succ_o = has_succ_q;
   assign free_o = free_q;

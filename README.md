@@ -307,12 +307,12 @@ Each line names what fails or is missing and why.
   endpoints, the grant reservation registers of nhn_ingress_grant, reached from a
   tracker's state through the request pipeline's P0 ready (`make synth`). The large
   build with the timing changes has not been measured. Before them it failed by
-  -2,405 ps at 17,358 endpoints. Two of its paths were not worked on: the R cut-through
-  routes a beat in its own cycle, so `m_axi_rid_i` reaches the atomic unit (-499 ps),
-  the DAT_OUT flit registers (-477 ps) and RREADY (-11 ps), and the P0 allocation path
-  from the tracker busy bits through the admission compare into every tracker entry
-  fails by -377 ps. Registering the R beat before the route lookup and registering
-  the allocation into the tracker entries are the proposed fixes.
+  -2,405 ps at 17,358 endpoints. The R cut-through routes a beat in its own cycle, so
+  `m_axi_rid_i` reaches the atomic unit (-499 ps), the DAT_OUT flit registers
+  (-477 ps) and RREADY (-11 ps), and registering the R beat before the route lookup
+  is the proposed fix. The P0 allocation path into every tracker entry (-377 ps) is
+  cut since, because the entry is written from the P1 registers, but no synthesis has
+  timed that change yet.
 - While the I/O port waits for a tracker it takes at most every other grant of its
   class, so an agent's grant bound inside a class grows from N to 2N grants of the
   class. `agent_bound_io_waiting` checks that bound while I/O reads wait in every
@@ -323,13 +323,11 @@ Each line names what fails or is missing and why.
   build's SF-full streaming figures are 0.111 to 0.114 against 0.11, so neither has
   margin for another cycle on the miss path.
 - A second request to a line from one agent is missed when the first request waits
-  for its CompAck while the agent has any CompAck buffered in RSP_IN, as the
-  specification allows. `second_req_ack_buffered` saw the miss only with that CompAck
-  one cycle after the request. An atomic counts as outstanding for as long as its
-  tracker is busy, so a legal request sent right after its CompData could be refused.
-  `atomic_slow_write` holds the memory B of the atomic's write about 400 cycles past
-  its CompData and saw no refusal in 10 cases. The request-pipeline unit bench ties
-  the hazard inputs off.
+  only for its CompAck while the agent has any CompAck buffered in RSP_IN, and when it
+  arrives after the first request's completion was queued but before the agent could
+  have received it. The specification lists both cases. `second_req_ack_buffered` saw
+  the first case only with that CompAck one cycle after the request. The
+  request-pipeline unit bench ties the hazard inputs off.
 - `second_req_variants` fails in both builds. A second request is not refused
   while the first, a ReadShared, still waits for data from a snooped owner, when
   another CompAck of the agent is sent 2 cycles after the second request. The
