@@ -293,9 +293,23 @@ reaches the offer choice in the cycle it changes.
    are taken from a register a cycle older, with the tracker that P0 took in
    that cycle added to its class.
 #. The offer and grant choice compares the registered margins with a small
-   number made of the tracker P0 took in the last cycle, the grant sent in the
-   last cycle, the offer now in the register and, when a grant goes out in the
-   same cycle, that grant.
+   number. It counts the tracker P0 took in the last cycle and the offer now in
+   the register, and adds the growth of the held grants that draining trackers
+   do not back. That growth is one function of the step in the held grants
+   since the margins were taken: the grant sent in the last cycle, less the
+   grant the offer in the register will use, plus one for the offer choice when
+   a grant goes out in the same cycle. Three registered flags, which compare
+   the held grants with the draining count, give its value for steps of -1 to 2.
+
+A granted request that enters P0 drops its reservation a cycle later, so P0
+ready reaches only single-bit registers and never the reservation counters. In
+that cycle the margins take the request as a taken tracker and not also as a
+held grant, and the shortfall counts it once, so the rule is the same as with
+an immediate drop. Every reservation of a class is then one grant that is
+issued to an agent and not yet used, held by the I/O port, carried by a request
+in a slot, or used in the last cycle. A simulation check compares this count
+with each reservation counter in every cycle, so a grant that is issued twice
+or lost fails at once.
 
 A tracker that frees is seen a cycle later than in a single-cycle rule, which
 only delays admission. A grant reservation that drops in the last cycle is still

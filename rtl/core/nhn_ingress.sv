@@ -753,6 +753,33 @@ module nhn_ingress
   `NHN_ASSERT_NEVER(a_ingress_retry_offered, retry_fire && load_offer && (sel_slot == retry_slot))
   `NHN_ASSERT(a_ingress_err_count, err_valid_o == (err_num_o != '0))
 
+`ifndef SYNTHESIS
+  // Every reservation of a class is one grant: issued to an agent and not yet used, held by the
+  // I/O port, carried by a request in a slot, or used by an offer in the last cycle, whose
+  // reservation drops a cycle late.
+  int unsigned grants_held[NumClasses];
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      grants_held[cls] = int'(io_grant_q[cls])
+          + int'(u_grant.taken_granted_q && (u_grant.taken_class_q == class_t'(cls)));
+      for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+        grants_held[cls] = grants_held[cls] + int'(u_grant.issued_q[agent][cls]);
+      end
+      for (int unsigned slot = 0; slot < AgentSlots; slot++) begin
+        if (slot_valid_q[slot] && !slot_bad_q[slot] && slot_req_q[slot].granted &&
+            (slot_req_q[slot].qos == class_t'(cls))) begin
+          grants_held[cls] = grants_held[cls] + 1;
+        end
+      end
+    end
+  end
+
+  for (genvar cls = 0; cls < NumClasses; cls++) begin : g_grant_check
+    `NHN_ASSERT(a_ingress_grants_held, grants_held[cls] == int'(u_grant.reserved_q[cls]))
+  end
+`endif
+
   `NHN_STATIC_ASSERT(g_class_turn_check, NumClasses == (1 << ClassW),
                      "the promoted-class turn wraps through the class field")
 

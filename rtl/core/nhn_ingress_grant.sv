@@ -80,30 +80,35 @@ module nhn_ingress_grant
 
   // Admission runs over two cycles so that no tracker count or adder chain meets the offer
   // choice. The margins of the rule are registered per class, and the offer and grant choices
-  // compare them against the events of the last cycle and the offer now in the register. The
-  // free, eviction and draining counts enter the margins at once, because a stale one could
-  // dip into the eviction reserve. The class counts only set the shortfalls, so they are
-  // taken a cycle old to shorten the margin path.
+  // correct them by the events of the last cycle and the offer now in the register. The free,
+  // eviction and draining counts enter the margins at once, because a stale one could dip into
+  // the eviction reserve. The class counts only set the shortfalls, so they are taken a cycle
+  // old to shorten the margin path.
   typedef logic signed [CountW:0] margin_t;
 
   count_t [NumClasses-1:0] class_count_q;
   logic                    taken_q;
+  logic                    taken_granted_q;
   class_t                  taken_class_q;
   logic                    grant_fire_q;
 
+  // A granted offer that enters P0 drops its reservation a cycle later, so that P0 ready does
+  // not reach the reservation counters. Until then the margins count it as taken, not held.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      class_count_q <= '0;
-      taken_q       <= 1'b0;
-      taken_class_q <= '0;
-      grant_fire_q  <= 1'b0;
+      class_count_q   <= '0;
+      taken_q         <= 1'b0;
+      taken_granted_q <= 1'b0;
+      taken_class_q   <= '0;
+      grant_fire_q    <= 1'b0;
     end else begin
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
         class_count_q[cls] <= count_t'(trk_class_count_i[cls]);
       end
-      taken_q       <= offer_fire_i && offer_take_i;
-      taken_class_q <= offer_class_i;
-      grant_fire_q  <= grant_fire_o;
+      taken_q         <= offer_fire_i && offer_take_i;
+      taken_granted_q <= offer_fire_i && offer_take_i && (offer_granted_i || io_late_i);
+      taken_class_q   <= offer_class_i;
+      grant_fire_q    <= grant_fire_o;
     end
   end
 
@@ -115,6 +120,7 @@ module nhn_ingress_grant
   count_t  [NumClasses-1:0] class_held;
   count_t  [NumClasses-1:0] shortfall;
   count_t  [NumClasses-1:0] others_short;
+  count_t                   reserved_sum;
   count_t                   reserved_total;
   count_t                   drain_backing;
   margin_t                  free_margin;
@@ -123,9 +129,8 @@ module nhn_ingress_grant
   margin_t [NumClasses-1:0] base_offer_q;
   margin_t [NumClasses-1:0] base_grant_q;
   margin_t                  base_granted_q;
-  logic                     drain_over_q;
-  logic                     drain_at_q;
-  logic                     drain_over_two_q;
+  logic    [           2:0] unbacked_over;
+  logic    [           2:0] unbacked_over_q;
 
   assign demand = owed_class_o | slot_demand_i;
   assign free_count = count_t'(trk_free_count_i);
@@ -135,17 +140,19 @@ module nhn_ingress_grant
 
   // a grant holds a tracker from its issue until its request takes one
   always_comb begin
-    reserved_total = '0;
+    reserved_sum = '0;
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      reserved_total = reserved_total + reserved_q[cls];
+      reserved_sum = reserved_sum + reserved_q[cls];
     end
   end
+
+  assign reserved_total = reserved_sum - count_t'(taken_granted_q);
 
   // the tracker that P0 took in the last cycle is not in the registered class counts yet
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       class_held[cls] = class_count_q[cls] + reserved_q[cls]
-          + count_t'(taken_q && (taken_class_q == class_t'(cls)));
+          + count_t'(taken_q && !taken_granted_q && (taken_class_q == class_t'(cls)));
       shortfall[cls] = '0;
       if (demand[cls] && (class_held[cls] < count_t'(class_reserve_i[cls]))) begin
         shortfall[cls] = count_t'(class_reserve_i[cls]) - class_held[cls];
@@ -176,71 +183,75 @@ module nhn_ingress_grant
     end
   end
 
+  // held grants less draining trackers at or above 1, 0 and -1
+  assign unbacked_over[0] = reserved_total > drain_count;
+  assign unbacked_over[1] = reserved_total >= drain_count;
+  assign unbacked_over[2] = (reserved_total + count_t'(1)) >= drain_count;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      base_offer_q     <= '0;
-      base_grant_q     <= '0;
-      base_granted_q   <= '0;
-      drain_over_q     <= 1'b0;
-      drain_at_q       <= 1'b0;
-      drain_over_two_q <= 1'b0;
+      base_offer_q    <= '0;
+      base_grant_q    <= '0;
+      base_granted_q  <= '0;
+      unbacked_over_q <= '0;
     end else begin
-      base_offer_q     <= base_offer;
-      base_grant_q     <= base_grant;
-      base_granted_q   <= free_margin;
-      drain_over_q     <= drain_count > reserved_total;
-      drain_at_q       <= drain_count >= reserved_total;
-      drain_over_two_q <= drain_count > (reserved_total + count_t'(1));
+      base_offer_q    <= base_offer;
+      base_grant_q    <= base_grant;
+      base_granted_q  <= free_margin;
+      unbacked_over_q <= unbacked_over;
     end
   end
 
-  // Decision. The tracker taken by P0 and the grant sent in the last cycle are taken off the
-  // registered margins, while a tracker freed since is seen a cycle late. A granted offer takes
-  // a free tracker, never a draining one, so its grant leaves the backing. Otherwise a request
-  // admitted beside it dips into the eviction reserve.
-  logic                         offer_take_plain;
-  logic                         offer_take_granted;
-  logic signed [           3:0] backing_step;
-  logic signed [           3:0] backing_step_after_grant;
-  margin_t                      need_offer;
-  margin_t                      need_offer_after_grant;
-  margin_t                      need_grant;
-  logic        [NumClasses-1:0] grant_ok;
+  // Growth of the unbacked grants, max(0, held - draining), when the held grants move by step
+  // from the registered count. Steps run from -1 (a granted offer) to 2 (two grants).
+  function automatic margin_t unbacked_growth(logic signed [2:0] step, logic [2:0] over);
+    margin_t growth;
+    growth = '0;
+    if (step < 0) begin
+      growth = -margin_t'(over[0]);
+    end else if (step > 0) begin
+      growth = margin_t'(over[1]) + ((step > 1) ? margin_t'(over[2]) : '0);
+    end
+    return growth;
+  endfunction
+
+  // Decision. The tracker taken by P0 and the grant sent in the last cycle, and the offer now
+  // in the register, are taken off the registered margins, while a tracker freed since is seen
+  // a cycle late. A granted offer takes a free tracker, never a draining one, so its grant
+  // leaves the backing. Each need is given without and with a grant sent in this cycle.
+  logic                                     offer_take_plain;
+  logic                                     offer_take_granted;
+  margin_t [           1:0]                 need_offer;
+  margin_t                                  need_grant;
+  logic    [           1:0][NumClasses-1:0] offer_ok;
+  logic    [NumClasses-1:0]                 grant_ok;
 
   assign offer_take_plain   = offer_take_i && !offer_granted_i;
   assign offer_take_granted = offer_take_i && offer_granted_i;
 
   always_comb begin
-    backing_step = '0;
-    if (grant_fire_q && !offer_take_granted) begin
-      backing_step = 4'(drain_over_q);
-    end else if (!grant_fire_q && offer_take_granted) begin
-      backing_step = -4'(drain_at_q);
-    end
-    backing_step_after_grant = 4'(drain_over_q);
-    if (grant_fire_q && !offer_take_granted) begin
-      backing_step_after_grant = 4'(drain_over_q) + 4'(drain_over_two_q);
-    end else if (!grant_fire_q && offer_take_granted) begin
-      backing_step_after_grant = '0;
+    for (int unsigned extra = 0; extra < 2; extra++) begin
+      need_offer[extra] = margin_t'(taken_q) + margin_t'(offer_take_i) +
+          unbacked_growth(3'(grant_fire_q) + 3'(extra) - 3'(offer_take_granted), unbacked_over_q);
     end
   end
 
-  assign need_offer = margin_t'(offer_take_plain) + margin_t'(taken_q) + margin_t'(grant_fire_q)
-      - margin_t'(backing_step);
-  assign need_offer_after_grant = margin_t'(offer_take_plain) + margin_t'(taken_q)
-      + margin_t'(grant_fire_q) + margin_t'(1) - margin_t'(backing_step_after_grant);
   assign need_grant = margin_t'(offer_take_plain) + margin_t'(taken_q) + margin_t'(grant_fire_q);
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      class_ok_o[cls]             = base_offer_q[cls] > need_offer;
-      class_ok_after_grant_o[cls] = base_offer_q[cls] > need_offer_after_grant;
-      grant_ok[cls]               = base_grant_q[cls] > need_grant;
+      for (int unsigned extra = 0; extra < 2; extra++) begin
+        offer_ok[extra][cls] = base_offer_q[cls] > need_offer[extra];
+      end
+      grant_ok[cls] = base_grant_q[cls] > need_grant;
     end
   end
 
+  assign class_ok_o             = offer_ok[0];
+  assign class_ok_after_grant_o = offer_ok[1];
+
   // a granted request needs only a free tracker outside the eviction reserve
-  assign granted_ok_o = base_granted_q > (margin_t'(offer_take_i) + margin_t'(taken_q));
+  assign granted_ok_o           = base_granted_q > (margin_t'(offer_take_i) + margin_t'(taken_q));
 
   // Round robin over agents inside a class. The I/O port is never retried, so without a share
   // of the grants it would starve under saturation. A waiting I/O request takes the next grant
@@ -328,8 +339,7 @@ module nhn_ingress_grant
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      reserve_drop[cls] = count_t'(offer_fire_i && offer_take_i && (offer_granted_i || io_late_i)
-                                   && (offer_class_i == class_t'(cls)));
+      reserve_drop[cls] = count_t'(taken_granted_q && (taken_class_q == class_t'(cls)));
       reserve_drop[cls] = reserve_drop[cls]
           + count_t'(evict_drop_i && (evict_class_i == class_t'(cls)));
       for (int unsigned agent = 0; agent < NumAgents; agent++) begin
@@ -360,6 +370,8 @@ module nhn_ingress_grant
   `NHN_ASSERT_NEVER(a_grant_class_idle, grant_fire_o && !grant_has_o[grant_class_i])
   `NHN_ASSERT(a_grant_lost_used, (lost_i & ~used_i) == '0)
   `NHN_ASSERT(a_grant_reserve_held, reserved_total <= count_t'(NumTrackers))
+
+  `NHN_ASSERT_NEVER(a_grant_taken_unheld, taken_granted_q && (reserved_q[taken_class_q] == '0))
 
   for (genvar cls = 0; cls < NumClasses; cls++) begin : g_reserve_check
     `NHN_ASSERT(a_grant_reserve_drop, reserve_drop[cls] <= reserved_q[cls])
