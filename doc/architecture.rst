@@ -263,6 +263,17 @@ only, so the admission cone is unchanged. Without the refusal term the I/O port
 took grants it did not need, each holding a tracker and a grant cycle, and the
 backpressured I/O test in the small build completed fewer bursts.
 
+The I/O port takes its grants early, backed by draining trackers, and holds one
+in every class it waits in. If these grants counted toward the trackers of their
+classes, a class below its reservation would stop being short as soon as its
+I/O request held a grant, and the first freed tracker would go to the highest
+class holding one. An I/O grant is therefore left out of the shortfall, and
+while another class is short, a granted I/O request is admitted only if it also
+passes the rule for a new request. The shortfall flags are registered with the
+margins, so this adds one multiplexer to the admission of the I/O slots. Agent
+grants still count, because a granted agent request is resent only after its
+CreditGrant and would otherwise lose the tracker that was held for it.
+
 RetryAcks take turns over the slots. With a fixed order, agents on low slots
 that were refused and sent again at once kept the RetryAck from the others,
 whose grants then stayed unused and held trackers, and the large build's

@@ -818,14 +818,20 @@ outstanding is dropped and logged as ``ERR_NO_CREDIT``.
 
 I/O line operations are never retried. They wait in the I/O slots, and the I/O
 port is owed a grant in each class in which one of its requests waits after
-being refused a tracker. It takes the next grant of that class, unless the
+being refused a tracker. That class then has demand and ages as if an agent were
+owed the grant. The I/O port takes the next grant of that class, unless the
 previous grant of that class went to the I/O port and an agent is owed one. Its
 grant is kept inside the home rather than sent on RSP_OUT, holds a tracker like
 any other until a waiting I/O request of that class takes one, and at most one
 such grant per class is outstanding. An I/O request that enters the pipeline
-without the grant still ends it. A refused I/O request therefore has a grant of
-its class issued to the I/O port within 2 G\ :sub:`c` (defined below) of its
-refusal, or of the use of the previous I/O grant of that class.
+without the grant still ends it.
+
+The I/O port's grant does not count toward the trackers its class holds. While
+another class with demand holds fewer trackers than its reservation, an I/O
+request that holds the grant is given a tracker only if the free trackers after
+it cover the eviction reserve less the live evictions and that shortfall, as
+for a new request. The class that holds a reservation therefore takes the first
+freed tracker even when I/O requests of other classes hold grants.
 
 Reservations and aging
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -861,6 +867,8 @@ The bound is stated in terms of these quantities.
      - ``NumAgents`` (16 in the large build, 4 in the small)
    * - K
      - ``NumClasses`` (4)
+   * - M
+     - ``IoReqCredits``, the I/O slots (4)
    * - T\ :sub:`c`
      - ``AGING_THRESHOLD`` of class c, in cycles
    * - R\ :sub:`c`
@@ -894,10 +902,23 @@ RSP_OUT and DAT_OUT traffic and resends within S.
 * Inside a class the agents owed a grant are served round robin, and no two
   grants in a row go to the I/O port while an agent is owed one. An agent's
   oldest owed grant of class c therefore follows at most N - 1 grants of class
-  c to other agents and N to the I/O port, and is issued within B\ :sub:`c` =
-  2 N G\ :sub:`c` cycles. When R\ :sub:`c` is at least 1, B\ :sub:`c` is also
-  at most 2 ceil(2 N / R\ :sub:`c`) (H + S), and the smaller value applies.
-  With the I/O port idle the factor 2 N becomes N.
+  c to other agents. While the I/O port is owed grants of class c it also
+  follows at most N grants to the I/O port, and it is issued within
+  B\ :sub:`c` = 2 N G\ :sub:`c` cycles, or, when R\ :sub:`c` is at least 1,
+  within 2 ceil(2 N / R\ :sub:`c`) (H + S) cycles if that is less. While the
+  I/O port is owed no grant of class c, the factor 2 N becomes N in both.
+* The I/O port receives a grant of class c within 2 G\ :sub:`c` cycles of the
+  later of its request's refusal in class c and the use of its previous grant
+  of class c, because it takes one of any two grants in a row of a class it is
+  owed.
+* An I/O request that holds the grant enters the pipeline within
+  H + 2 (K - 1) (H + S) cycles of the grant. The tracker its grant holds frees
+  within H, and each other class below its reservation holds it back for at
+  most 2 (H + S) cycles, in which that class receives its reservation.
+* The I/O slots of one class take the grants of that class in turn, so an I/O
+  request of class c that was refused a tracker enters the pipeline within
+  J\ :sub:`c` = M (2 G\ :sub:`c` + H + 2 (K - 1) (H + S)) cycles of its
+  refusal.
 * A granted request completes within S + 2 H cycles of its CreditGrant. The
   tracker its grant holds may still be draining when the grant is sent, and it
   frees within H.

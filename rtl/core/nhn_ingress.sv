@@ -139,6 +139,7 @@ module nhn_ingress
   // grant bookkeeping and admission
   logic        [NumClasses-1:0]                 class_ok;
   logic        [NumClasses-1:0]                 class_ok_after_grant;
+  logic        [NumClasses-1:0]                 others_short;
   logic                                         granted_ok;
   logic        [NumClasses-1:0]                 owed_class;
   logic        [ NumAgents-1:0][NumClasses-1:0] issued;
@@ -304,6 +305,7 @@ module nhn_ingress
       .evict_drop_i          (evict_drop),
       .evict_class_i         (evict_class),
       .io_wait_i             (io_wait),
+      .io_held_i             (io_grant_q),
       .io_grant_o            (io_grant),
       .io_late_i             (io_late),
       .grant_class_i         (grant_class),
@@ -314,6 +316,7 @@ module nhn_ingress
       .grant_rsp_room_i      (grant_rsp_room_i),
       .class_ok_o            (class_ok),
       .class_ok_after_grant_o(class_ok_after_grant),
+      .others_short_o        (others_short),
       .granted_ok_o          (granted_ok),
       .owed_class_o          (owed_class),
       .issued_o              (issued),
@@ -368,22 +371,27 @@ module nhn_ingress
   logic       [NumClasses-1:0] offer_has;
   slot_mask_t                  slot_idle;
   logic                        admit;
+  logic                        class_fits;
 
   // A request is offered from the cycle after it arrives, so the REQ inputs reach only the
-  // slot registers and never the admission and offer choice.
+  // slot registers and never the admission and offer choice. A granted I/O request, unlike a
+  // granted agent request, still yields to the shortfall of the other classes, because its
+  // grant does not end the shortfall of its own class.
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       slot_idle[slot] = slot_valid_q[slot] && !slot_wait_q[slot] && !slot_offered[slot];
+      class_fits = grant_fire ? class_ok_after_grant[slot_req_q[slot].qos] :
+          class_ok[slot_req_q[slot].qos];
       if (slot_bad_q[slot]) begin
         admit = 1'b0;
       end else if (!slot_needs_trk[slot]) begin
         admit = !slot_bounce_q[slot];
-      end else if (slot_granted[slot]) begin
+      end else if (slot_granted[slot] && (slot < AgentSlots)) begin
         admit = granted_ok;
-      end else if (grant_fire) begin
-        admit = class_ok_after_grant[slot_req_q[slot].qos];
+      end else if (slot_granted[slot]) begin
+        admit = granted_ok && (!others_short[slot_req_q[slot].qos] || class_fits);
       end else begin
-        admit = class_ok[slot_req_q[slot].qos];
+        admit = class_fits;
       end
       candidate[slot] = slot_idle[slot] && admit;
     end

@@ -24,8 +24,10 @@ module nhn_ingress_grant
     input  class_t      [ NumAgents-1:0]                 used_class_i,
     input  logic                                         evict_drop_i,
     input  class_t                                       evict_class_i,
-    // I/O line operations waiting for a tracker, and an I/O offer that carries a grant late
+    // I/O line operations waiting for a tracker, grants held by the I/O port, and an I/O offer
+    // that carries a grant late
     input  logic        [NumClasses-1:0]                 io_wait_i,
+    input  logic        [NumClasses-1:0]                 io_held_i,
     output logic                                         io_grant_o,
     input  logic                                         io_late_i,
     // CreditGrant in the class the ingress orders first
@@ -38,6 +40,7 @@ module nhn_ingress_grant
     // admission for the ingress
     output logic        [NumClasses-1:0]                 class_ok_o,
     output logic        [NumClasses-1:0]                 class_ok_after_grant_o,
+    output logic        [NumClasses-1:0]                 others_short_o,
     output logic                                         granted_ok_o,
     output logic        [NumClasses-1:0]                 owed_class_o,
     output logic        [ NumAgents-1:0][NumClasses-1:0] issued_o,
@@ -131,6 +134,7 @@ module nhn_ingress_grant
   margin_t                  base_granted_q;
   logic    [           2:0] unbacked_over;
   logic    [           2:0] unbacked_over_q;
+  logic    [NumClasses-1:0] others_short_q;
 
   assign demand = owed_class_o | slot_demand_i;
   assign free_count = count_t'(trk_free_count_i);
@@ -148,10 +152,12 @@ module nhn_ingress_grant
 
   assign reserved_total = reserved_sum - count_t'(taken_granted_q);
 
-  // the tracker that P0 took in the last cycle is not in the registered class counts yet
+  // The tracker that P0 took in the last cycle is not in the registered class counts yet. A grant
+  // held by the I/O port does not count, because an I/O request waits in the home and would
+  // otherwise end its class's shortfall while the freed trackers go to other classes.
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      class_held[cls] = class_count_q[cls] + reserved_q[cls]
+      class_held[cls] = class_count_q[cls] + reserved_q[cls] - count_t'(io_held_i[cls])
           + count_t'(taken_q && !taken_granted_q && (taken_class_q == class_t'(cls)));
       shortfall[cls] = '0;
       if (demand[cls] && (class_held[cls] < count_t'(class_reserve_i[cls]))) begin
@@ -194,11 +200,15 @@ module nhn_ingress_grant
       base_grant_q    <= '0;
       base_granted_q  <= '0;
       unbacked_over_q <= '0;
+      others_short_q  <= '0;
     end else begin
       base_offer_q    <= base_offer;
       base_grant_q    <= base_grant;
       base_granted_q  <= free_margin;
       unbacked_over_q <= unbacked_over;
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        others_short_q[cls] <= (others_short[cls] != '0);
+      end
     end
   end
 
@@ -249,6 +259,7 @@ module nhn_ingress_grant
 
   assign class_ok_o             = offer_ok[0];
   assign class_ok_after_grant_o = offer_ok[1];
+  assign others_short_o         = others_short_q;
 
   // a granted request needs only a free tracker outside the eviction reserve
   assign granted_ok_o           = base_granted_q > (margin_t'(offer_take_i) + margin_t'(taken_q));
