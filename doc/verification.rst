@@ -174,7 +174,9 @@ Exclusions and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 po
      - 99.9%
      - 90%
 
-The branch not hit is a granted Evict that is bounced again. Every cover point is
+The branch not hit in that run is a granted Evict that is bounced again, which
+``evict_grant_bounce`` now reaches, and the figures above were not measured again
+after that test was added. Every cover point is
 hit. The I/O slot reservation is counted by the cover points ``c_io_reserve_*`` in
 ``dv/cover/nhn_cover_io_slots.sv``, because the line counters of the arms of
 ``slot_reserve`` that end in a return never count.

@@ -91,6 +91,8 @@ package nhn_tb_pkg;
   longint unsigned stat_trk_busy_sum;
   longint unsigned stat_trk_evict_sum;
   longint unsigned stat_pass_sum;
+  // Evicts bounced at P4 for lack of a tracker, per agent
+  int unsigned stat_evict_bounce[NumAgents];
   string err_units[6] = '{"ingress", "trk", "snp", "rsp_in", "data", "mem"};
 
   function automatic string err_text(err_rec_t rec);

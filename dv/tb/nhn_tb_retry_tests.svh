@@ -232,6 +232,79 @@ task test_retry_starve(string name);
   finish_traffic();
 endtask
 
+// An Evict that must chain while every tracker is busy is bounced and retried. Its granted
+// resend finds every tracker still busy, so it is bounced again and stays in its slot without
+// a second RetryAck, and it completes once trackers free. The evictions of EvictReserve misses
+// into full sets, held by their holder, take the eviction reserve.
+task test_evict_grant_bounce();
+  int evicter = 3;
+  int pinner = 2;
+  int filler = 1;
+  int requester = 0;
+  int unsigned pin_count = NumTrackers - 2 * EvictReserve;
+  int unsigned bounced;
+  int unsigned waited = 0;
+  line_t line = line_at(70, 40);
+  nhn_tb_txn pins[$];
+  nhn_tb_txn misses[$];
+  nhn_tb_txn evict;
+  nhn_tb_txn txn;
+  wait_init();
+  run(evicter, REQ_READ_SHARED, line, txn);
+  for (int unsigned set = 0; set < EvictReserve; set++) begin
+    for (int way = 0; way < SfWays; way++)
+      void'(issue(filler, REQ_READ_SHARED, line_at(80 + set, 41 + way)));
+  end
+  wait_quiet(20000);
+
+  // trackers held by CompAcks, the first on the Evict's line
+  env.agents[filler].hold_snp = 1;
+  env.agents[pinner].hold_ack = 1;
+  env.agents[requester].hold_ack = 1;
+  pins.push_back(issue(pinner, REQ_READ_SHARED, line));
+  for (int k = 1; k < int'(pin_count); k++)
+    pins.push_back(issue(pinner, REQ_READ_SHARED, line_at(1400 + k, 40)));
+  foreach (pins[k]) wait_done(pins[k]);
+  for (int unsigned set = 0; set < EvictReserve; set++) begin
+    misses.push_back(issue(requester, REQ_READ_SHARED, line_at(80 + set, 41 + SfWays)));
+    wait_done(misses[set]);
+  end
+  retry_stats.mark_free();
+  wait_cycles(20);
+  if (retry_stats.free_min != 0)
+    fail($sformatf("setup: %0d trackers free, expected none", retry_stats.free_min));
+  foreach (pins[k]) if (pins[k].retried) fail($sformatf("setup: pin %0d was retried", k));
+  foreach (misses[k]) if (misses[k].retried) fail($sformatf("setup: miss %0d was retried", k));
+
+  // refused once, then bounced again with its grant
+  evict = issue(evicter, REQ_EVICT, line);
+  while (!(evict.granted && evict.sent)) begin
+    if (waited++ > 3000) begin
+      fail("the Evict was not retried and resent with a grant");
+      finish_report();
+    end
+    @(posedge vif.clk);
+  end
+  bounced = stat_evict_bounce[evicter];
+  wait_cycles(200);
+  if (stat_evict_bounce[evicter] == bounced)
+    fail("case not reached: the granted Evict was not bounced again");
+  if (evict.done) fail("the granted Evict completed while its line's tracker was held");
+
+  // the evictions end first, so the Evict chains behind the held read
+  env.agents[filler].hold_snp = 0;
+  wait_cycles(300);
+  if (evict.done) fail("the granted Evict completed before the read of its line");
+  foreach (env.agents[a]) env.agents[a].hold_ack = 0;
+  wait_done(evict);
+  expect_state(evicter, line, CS_I, "after the granted Evict");
+  foreach (pins[k]) wait_done(pins[k]);
+  foreach (misses[k]) wait_done(misses[k]);
+  wait_quiet(20000);
+  foreach (env.agents[a]) env.agents[a].ack_release.delete();
+  finish_traffic();
+endtask
+
 task run_retry_test(string name, output bit found);
   found = 1;
   case (name)
@@ -240,6 +313,7 @@ task run_retry_test(string name, output bit found);
     "retry_starve", "retry_starve_prompt", "retry_reserve_zero", "retry_reserve_two",
         "retry_starve_aging_long":
     test_retry_starve(name);
+    "evict_grant_bounce": test_evict_grant_bounce();
     default: found = 0;
   endcase
 endtask

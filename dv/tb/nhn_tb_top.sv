@@ -279,6 +279,8 @@ module nhn_tb_top;
       stat_trk_busy_sum += longint'(NumTrackers) - longint'(u_dut.trk_free_count);
       stat_trk_evict_sum += longint'(u_dut.trk_evict_count);
       stat_pass_sum += longint'(u_dut.pipe_pass);
+      if (u_dut.evict_done && u_dut.evict_bounce && (u_dut.evict_done_src < src_t'(NumAgents)))
+        stat_evict_bounce[u_dut.evict_done_src]++;
     end
   end
 
