@@ -830,14 +830,14 @@ The I/O port's grant does not count toward the trackers its class holds. While
 another class with demand holds fewer trackers than its reservation, an I/O
 request that holds the grant is given a tracker only if the free trackers after
 it cover the eviction reserve less the live evictions and that shortfall, as
-for a new request. The class that holds a reservation therefore takes the first
+for a new request. A class below its reservation therefore takes the first
 freed tracker even when I/O requests of other classes hold grants.
 
 Reservations and aging
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A class holds the trackers of its running requests and the grants issued to it
-and not yet used. It has demand while a request of that class waits in the
+A class holds the trackers of its running requests and the grants issued to its
+agents and not yet used. It has demand while a request of that class waits in the
 request slots or a grant of that class is owed. ``CLASS_RESERVE`` binds only under
 demand. A class without demand reserves nothing, and a class that is busy alone
 can hold every tracker outside the eviction reserve. While a class with demand

@@ -291,11 +291,6 @@ placement. Neither the reduced package nor the layout exists yet.
 
 Each line names what fails or is missing and why.
 
-- `io_qos_class` fails in both builds. With one tracker reserved for one class and an
-  I/O line operation of each class waiting, the operations are admitted in the order
-  3, 2, 1, 0 instead of the reserved class first. The I/O port's share of the grants
-  of a class, which lets its line operations progress under agent streaming, is taken
-  without regard to the class reservation.
 - `random_mix` seed 12 fails in the large build (seed 11 and the small build pass,
   and seeds 13 to 15 were also run and pass). A ReadUnique served from memory after
   an atomic on the same line is reported stale by the reference model at cycle
@@ -315,8 +310,23 @@ Each line names what fails or is missing and why.
   the allocation into the tracker entries are the proposed fixes.
 - While the I/O port waits for a tracker it takes at most every other grant of its
   class, so an agent's grant bound inside a class grows from N to 2N grants of the
-  class. The retry tests check the bound with the I/O port idle, and no test checks
-  the I/O port's own grant bound.
+  class. The retry tests check the bound with the I/O port idle. The I/O port's own
+  bounds (doc/interface.rst, Grant bound) were derived by reasoning, and no test
+  checks them yet.
+- An agent's grant may be backed by a draining tracker while another class is below
+  its reservation and no free tracker covers that shortfall, which the specification's
+  reservation rule does not allow. Read from the admission logic and not simulated:
+  with every tracker outside the eviction reserve held by CompAck waits, one tracker
+  reserved for class 0 and a refused request of each class from the agents, all four
+  classes would receive a CreditGrant before any tracker frees, and the first freed
+  tracker would go to the class 3 resend. The I/O port follows the rule, because its
+  grant does not end its class's shortfall.
+- Also read from the logic and not simulated: while I/O requests of two reserved
+  classes both wait with no tracker of their classes, each needs a second free tracker
+  for the other's shortfall, and granted agent resends, which the rule does not hold
+  back, can take every tracker that frees. The I/O bound J of the specification
+  assumes that a class below its reservation receives it within 2 (H + S) cycles,
+  which the reservation rule states only for classes owed grants by agents.
 - The miss and hit latency is 6 cycles, the specification's limit, and the small
   build's SF-full streaming figures are 0.111 to 0.114 against 0.11, so neither has
   margin for another cycle on the miss path.
@@ -335,8 +345,6 @@ Each line names what fails or is missing and why.
 - The SymbiYosys proof on the formal build is bounded to 14 cycles from reset, which
   ends before the first snoop. Snoops, retries and the completion and grant bounds
   are checked only by Verilator runs of the proof harness (doc/verification.rst).
-- No test bounces a granted Evict a second time, so one branch of nhn_ingress is never
-  taken (doc/verification.rst).
 - `rspo_held_credit` did not reproduce the head-of-line blocking on one agent's RSP_OUT
   credit suspected earlier, but the bound it checks takes H from the run itself, so a
   slow but finite stall only widens the bound.
