@@ -233,26 +233,28 @@ time, the small build about 25 minutes in all.
 
 | figure (`make synth`) | large, before the timing changes | small, with the timing changes | requirement |
 |---|---|---|---|
-| standard cells | 864,674 | 210,026 | |
-| standard-cell area | 99,489 um^2 | 27,231 um^2 | |
+| standard cells | 864,674 | 210,641 | |
+| standard-cell area | 99,489 um^2 | 27,241 um^2 | |
 | macros | 64 fakeram7_2048x39, 6 fakeregfile_32x46 | 8 fakeram7_2048x39 | |
 | macro area | 217,380 um^2 | 27,096 um^2 | |
 | SF bits per tracked line (netlist macros) | 39.00 | 39.00 | at most 40 |
-| buffers added on high-fanout nets | 68,285 | 17,340 | |
-| worst slack at 2,222 ps | -2,405 ps | -145 ps | 0 or more |
-| total negative slack | -10,310,087 ps | -819 ps | 0 |
-| failing endpoints | 17,358 | 13 | 0 |
+| buffers added on high-fanout nets | 68,285 | 17,500 | |
+| worst slack at 2,222 ps | -2,405 ps | +239 ps | 0 or more |
+| total negative slack | -10,310,087 ps | 0 | 0 |
+| failing endpoints | 17,358 | 0 | 0 |
 
 Both columns contain every unit. The large column is the design before the timing
 changes: the registered REQ input and admission margins in the ingress, RetryAck and
 CreditGrant written to their queues from a register, deferred reads and stored snoops
 offered from registers in the trackers, the AR channel driven from a register loaded
 at the P3 decision, and staged write requests and forwarded data in the memory port
-and data path. The small column is the shipped design with all of them. Its 13
-failing endpoints are the grant reservation registers of nhn_ingress_grant (worst
--145 ps), reached from a tracker's state through the request pipeline's P0 ready and
-the drop of a granted reservation. The large build with these changes has not been
-measured.
+and data path. The small column is the shipped design with all of them, and with the
+reservation of a granted request dropped a cycle after it enters P0. It meets setup
+before placement, and its worst path runs from the offer register through the grant
+choice back into the offer register. Before the reservation drop was moved, 13
+endpoints failed by up to -145 ps, the grant reservation registers of
+nhn_ingress_grant reached from a tracker's state through P0 ready. The large build
+with these changes has not been measured.
 
 Failing endpoints of the large build before the timing changes, by unit:
 
@@ -298,10 +300,9 @@ Each line names what fails or is missing and why.
   part of the reference model is at fault is not known yet. The test is new, and the
   reference model was loosened for it to accept an atomic result computed from any
   value the line may still hold.
-- Setup timing at 450 MHz before placement fails in the small build by -145 ps at 13
-  endpoints, the grant reservation registers of nhn_ingress_grant, reached from a
-  tracker's state through the request pipeline's P0 ready (`make synth`). The large
-  build with the timing changes has not been measured. Before them it failed by
+- Setup timing at 450 MHz has been measured with the timing changes only in the small
+  build, which meets it before placement (`make synth`). The large build has not been
+  measured with them. Before them it failed by
   -2,405 ps at 17,358 endpoints. Two of its paths were not worked on: the R cut-through
   routes a beat in its own cycle, so `m_axi_rid_i` reaches the atomic unit (-499 ps),
   the DAT_OUT flit registers (-477 ps) and RREADY (-11 ps), and the P0 allocation path
