@@ -279,6 +279,17 @@ only, so the admission cone is unchanged. Without the refusal term the I/O port
 took grants it did not need, each holding a tracker and a grant cycle, and the
 backpressured I/O test in the small build completed fewer bursts.
 
+The I/O port takes its grants early, backed by draining trackers, and holds one
+in every class it waits in. If these grants counted toward the trackers of their
+classes, a class below its reservation would stop being short as soon as its
+I/O request held a grant, and the first freed tracker would go to the highest
+class holding one. An I/O grant is therefore left out of the shortfall, and
+while another class is short, a granted I/O request is admitted only if it also
+passes the rule for a new request. The shortfall flags are registered with the
+margins, so this adds one multiplexer to the admission of the I/O slots. Agent
+grants still count, because a granted agent request is resent only after its
+CreditGrant and would otherwise lose the tracker that was held for it.
+
 RetryAcks take turns over the slots. With a fixed order, agents on low slots
 that were refused and sent again at once kept the RetryAck from the others,
 whose grants then stayed unused and held trackers, and the large build's
@@ -309,9 +320,23 @@ reaches the offer choice in the cycle it changes.
    are taken from a register a cycle older, with the tracker that P0 took in
    that cycle added to its class.
 #. The offer and grant choice compares the registered margins with a small
-   number made of the tracker P0 took in the last cycle, the grant sent in the
-   last cycle, the offer now in the register and, when a grant goes out in the
-   same cycle, that grant.
+   number. It counts the tracker P0 took in the last cycle and the offer now in
+   the register, and adds the growth of the held grants that draining trackers
+   do not back. That growth is one function of the step in the held grants
+   since the margins were taken: the grant sent in the last cycle, less the
+   grant the offer in the register will use, plus one for the offer choice when
+   a grant goes out in the same cycle. Three registered flags, which compare
+   the held grants with the draining count, give its value for steps of -1 to 2.
+
+A granted request that enters P0 drops its reservation a cycle later, so P0
+ready reaches only single-bit registers and never the reservation counters. In
+that cycle the margins take the request as a taken tracker and not also as a
+held grant, and the shortfall counts it once, so the rule is the same as with
+an immediate drop. Every reservation of a class is then one grant that is
+issued to an agent and not yet used, held by the I/O port, carried by a request
+in a slot, or used in the last cycle. A simulation check compares this count
+with each reservation counter in every cycle, so a grant that is issued twice
+or lost fails at once.
 
 A tracker that frees is seen a cycle later than in a single-cycle rule, which
 only delays admission. A grant reservation that drops in the last cycle is still

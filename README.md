@@ -233,26 +233,28 @@ time, the small build about 25 minutes in all.
 
 | figure (`make synth`) | large, before the timing changes | small, with the timing changes | requirement |
 |---|---|---|---|
-| standard cells | 864,674 | 210,026 | |
-| standard-cell area | 99,489 um^2 | 27,231 um^2 | |
+| standard cells | 864,674 | 210,641 | |
+| standard-cell area | 99,489 um^2 | 27,241 um^2 | |
 | macros | 64 fakeram7_2048x39, 6 fakeregfile_32x46 | 8 fakeram7_2048x39 | |
 | macro area | 217,380 um^2 | 27,096 um^2 | |
 | SF bits per tracked line (netlist macros) | 39.00 | 39.00 | at most 40 |
-| buffers added on high-fanout nets | 68,285 | 17,340 | |
-| worst slack at 2,222 ps | -2,405 ps | -145 ps | 0 or more |
-| total negative slack | -10,310,087 ps | -819 ps | 0 |
-| failing endpoints | 17,358 | 13 | 0 |
+| buffers added on high-fanout nets | 68,285 | 17,500 | |
+| worst slack at 2,222 ps | -2,405 ps | +239 ps | 0 or more |
+| total negative slack | -10,310,087 ps | 0 | 0 |
+| failing endpoints | 17,358 | 0 | 0 |
 
 Both columns contain every unit. The large column is the design before the timing
 changes: the registered REQ input and admission margins in the ingress, RetryAck and
 CreditGrant written to their queues from a register, deferred reads and stored snoops
 offered from registers in the trackers, the AR channel driven from a register loaded
 at the P3 decision, and staged write requests and forwarded data in the memory port
-and data path. The small column is the shipped design with all of them. Its 13
-failing endpoints are the grant reservation registers of nhn_ingress_grant (worst
--145 ps), reached from a tracker's state through the request pipeline's P0 ready and
-the drop of a granted reservation. The large build with these changes has not been
-measured.
+and data path. The small column is the shipped design with all of them, and with the
+reservation of a granted request dropped a cycle after it enters P0. It meets setup
+before placement, and its worst path runs from the offer register through the grant
+choice back into the offer register. Before the reservation drop was moved, 13
+endpoints failed by up to -145 ps, the grant reservation registers of
+nhn_ingress_grant reached from a tracker's state through P0 ready. The large build
+with these changes has not been measured.
 
 Failing endpoints of the large build before the timing changes, by unit:
 
@@ -291,11 +293,6 @@ placement. Neither the reduced package nor the layout exists yet.
 
 Each line names what fails or is missing and why.
 
-- `io_qos_class` fails in both builds. With one tracker reserved for one class and an
-  I/O line operation of each class waiting, the operations are admitted in the order
-  3, 2, 1, 0 instead of the reserved class first. The I/O port's share of the grants
-  of a class, which lets its line operations progress under agent streaming, is taken
-  without regard to the class reservation.
 - `random_mix` seed 12 fails in the large build (seed 11 and the small build pass,
   and seeds 13 to 15 were also run and pass). A ReadUnique served from memory after
   an atomic on the same line is reported stale by the reference model at cycle
@@ -303,22 +300,35 @@ Each line names what fails or is missing and why.
   part of the reference model is at fault is not known yet. The test is new, and the
   reference model was loosened for it to accept an atomic result computed from any
   value the line may still hold.
-- Setup timing at 450 MHz before placement fails in the small build by -145 ps at 13
-  endpoints, the grant reservation registers of nhn_ingress_grant, reached from a
-  tracker's state through the request pipeline's P0 ready (`make synth`). The large
-  build with the timing changes has not been measured. Before them it failed by
-  -2,405 ps at 17,358 endpoints. The R cut-through routes a beat in its own cycle, so
-  `m_axi_rid_i` reaches the atomic unit (-499 ps), the DAT_OUT flit registers
-  (-477 ps) and RREADY (-11 ps), and registering the R beat before the route lookup
-  is the proposed fix. The P0 allocation path into every tracker entry (-377 ps) is
-  cut since, because the entry is written from the P1 registers, but no synthesis has
-  timed that change yet.
+- Setup timing at 450 MHz has been measured with the timing changes only in the small
+  build, which meets it before placement (`make synth`). The large build has not been
+  measured with them. Before them it failed by
+  -2,405 ps at 17,358 endpoints. Two of its paths were not worked on: the R cut-through
+  routes a beat in its own cycle, so `m_axi_rid_i` reaches the atomic unit (-499 ps),
+  the DAT_OUT flit registers (-477 ps) and RREADY (-11 ps), and the P0 allocation path
+  from the tracker busy bits through the admission compare into every tracker entry
+  fails by -377 ps. Registering the R beat before the route lookup and registering
+  the allocation into the tracker entries are the proposed fixes.
 - While the I/O port waits for a tracker it takes at most every other grant of its
   class, so an agent's grant bound inside a class grows from N to 2N grants of the
   class. `agent_bound_io_waiting` checks that bound while I/O reads wait in every
   class, and `io_grant_bound` checks the I/O port's own bound. Both take H from the
   AR of each read and S from the resends, so the bounds include time in which an
   agent holds no REQ credit.
+- An agent's grant may be backed by a draining tracker while another class is below
+  its reservation and no free tracker covers that shortfall, which the specification's
+  reservation rule does not allow. Read from the admission logic and not simulated:
+  with every tracker outside the eviction reserve held by CompAck waits, one tracker
+  reserved for class 0 and a refused request of each class from the agents, all four
+  classes would receive a CreditGrant before any tracker frees, and the first freed
+  tracker would go to the class 3 resend. The I/O port follows the rule, because its
+  grant does not end its class's shortfall.
+- Also read from the logic and not simulated: while I/O requests of two reserved
+  classes both wait with no tracker of their classes, each needs a second free tracker
+  for the other's shortfall, and granted agent resends, which the rule does not hold
+  back, can take every tracker that frees. The I/O bound J of the specification
+  assumes that a class below its reservation receives it within 2 (H + S) cycles,
+  which the reservation rule states only for classes owed grants by agents.
 - The miss and hit latency is 6 cycles, the specification's limit, and the small
   build's SF-full streaming figures are 0.111 to 0.114 against 0.11, so neither has
   margin for another cycle on the miss path.
@@ -345,9 +355,6 @@ Each line names what fails or is missing and why.
 - The SymbiYosys proof on the formal build is bounded to 14 cycles from reset, which
   ends before the first snoop. Snoops, retries and the completion and grant bounds
   are checked only by Verilator runs of the proof harness (doc/verification.rst).
-- `evict_grant_bounce` bounces a granted Evict off a line that another agent takes
-  between the grant and the resend, and passes. Coverage has not been measured with
-  it, so doc/verification.rst still lists that branch of nhn_ingress as not hit.
 - `rspo_held_credit` did not reproduce the head-of-line blocking on one agent's RSP_OUT
   credit suspected earlier, but the bound it checks takes H from the run itself, so a
   slow but finite stall only widens the bound.
