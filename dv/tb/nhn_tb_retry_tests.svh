@@ -236,7 +236,7 @@ endtask
 // resend finds every tracker still busy, so it is bounced again and stays in its slot without
 // a second RetryAck, and it completes once trackers free. The evictions of EvictReserve misses
 // into full sets, held by their holder, take the eviction reserve.
-task test_evict_grant_bounce();
+task test_evict_grant_bounce_full();
   int evicter = 3;
   int pinner = 2;
   int filler = 1;
@@ -313,7 +313,7 @@ task run_retry_test(string name, output bit found);
     "retry_starve", "retry_starve_prompt", "retry_reserve_zero", "retry_reserve_two",
         "retry_starve_aging_long":
     test_retry_starve(name);
-    "evict_grant_bounce": test_evict_grant_bounce();
+    "evict_grant_bounce_full": test_evict_grant_bounce_full();
     default: found = 0;
   endcase
 endtask
