@@ -30,10 +30,10 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 TEST_ENV = BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) VERILATOR="$(VERILATOR)" \
 	VERILATOR_SIM_FLAGS="$(TEST_SIM_FLAGS)" EXTRA_FILES="$(TEST_EXTRA_FILES)"
 
-.PHONY: help lint elab test coverage formal model mutants synth clean
+.PHONY: help lint elab test regress coverage formal model mutants synth clean
 
 help:
-	@echo "targets: lint elab test coverage formal model mutants synth clean"
+	@echo "targets: lint elab test regress coverage formal model mutants synth clean"
 
 # each build is linted and elaborated as its own job
 lint:
@@ -69,6 +69,10 @@ elab-%:
 
 test:
 	@$(TEST_ENV) SIM_PRUNE=$(SIM_PRUNE) scripts/run_tests.sh
+
+# the random tests on REGRESS_SEEDS seeds each, not part of CI
+regress:
+	@$(TEST_ENV) scripts/run_tests.sh --regress
 
 coverage:
 	@$(TEST_ENV) scripts/coverage.sh

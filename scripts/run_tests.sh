@@ -10,8 +10,10 @@ TOP_LIST=dv/tb/tests.list
 UNIT_LIST=dv/unit/tests.list
 KNOWN=dv/known_issues.txt
 ONLY=${ONLY:-}
+MATCH=${MATCH:-}
 SIM_PRUNE=${SIM_PRUNE:-no}
 EXTRA_FILES=${EXTRA_FILES:-}
+SIM_ARGS=${SIM_ARGS:-}
 
 # what the benches are built from, so that later steps can tell whether these results are current
 source_hash() {
@@ -25,12 +27,24 @@ if [[ ${1:-} == --source-hash ]]; then
   exit 0
 fi
 
-out=$BUILD_DIR/test
+# The regression mode runs the random tests on seeds of its own in a folder of its own, so the
+# results and coverage data of make test stay as they were.
+regress=0
+if [[ ${1:-} == --regress ]]; then
+  regress=1
+  REGRESS_SEEDS=${REGRESS_SEEDS:-20}
+  REGRESS_FIRST=${REGRESS_FIRST:-101}
+  out=$BUILD_DIR/regress
+else
+  out=$BUILD_DIR/test
+fi
 mkdir -p "$out"
 rm -rf "$out/coverage"
 mkdir -p "$out/coverage"
-source_hash >"$out/source.sha"
-echo "${ONLY:-all}" >"$out/scope.txt"
+if [[ $regress -eq 0 ]]; then
+  source_hash >"$out/source.sha"
+  echo "${ONLY:-all}${MATCH:+ $MATCH}" >"$out/scope.txt"
+fi
 : >"$out/plan.txt"
 : >"$out/bins.txt"
 failed_setup=0
@@ -63,6 +77,23 @@ if [[ -n $ONLY ]]; then
   awk -v only="$ONLY" '$1 " " $3 == only || $3 == only' "$out/plan.txt" >"$out/plan.only"
   mv "$out/plan.only" "$out/plan.txt"
 fi
+if [[ -n $MATCH ]]; then
+  awk -v match_re="$MATCH" '($1 " " $3) ~ match_re' "$out/plan.txt" >"$out/plan.only"
+  mv "$out/plan.only" "$out/plan.txt"
+fi
+
+# random tests: names starting with random, at the top or in a unit bench, and top-level
+# tests listed with a seed of their own
+if [[ $regress -eq 1 ]]; then
+  awk '{leaf = $3; sub(/.*\//, "", leaf)} leaf ~ /^random/ || ($2 == "tb" && $4 != 1) {print $1, $2, $3}' \
+    "$out/plan.txt" | sort -u | while read -r build bench name; do
+    for ((k = 0; k < REGRESS_SEEDS; k++)); do
+      echo "$build $bench $name $((REGRESS_FIRST + k))"
+    done
+  done >"$out/plan.seeds"
+  mv "$out/plan.seeds" "$out/plan.txt"
+  echo "regress: $(wc -l <"$out/plan.txt") runs, seeds $REGRESS_FIRST to $((REGRESS_FIRST + REGRESS_SEEDS - 1))"
+fi
 awk '{print $1, $2}' "$out/plan.txt" | sort -u >"$out/bins.txt"
 
 # compile
@@ -90,6 +121,8 @@ compile() {
       find "$dir/obj" -mindepth 1 ! -name sim -delete
     fi
   else
+    # a binary left from an earlier build would otherwise run in place of this source
+    rm -f "$dir/obj/sim"
     echo "FAIL build $build $bench (see $dir/compile.log)"
     tail -n 20 "$dir/compile.log" | sed 's/^/  /'
     return 1
@@ -104,15 +137,16 @@ run_one() {
   local build=$1 bench=$2 name=$3 seed=$4 bin log tag
   bin=$BUILD_DIR/sim/$build/$bench/obj/sim
   tag=${name//\//.}
-  log=$BUILD_DIR/test/$build.$tag.$seed.log
+  log=$OUT/$build.$tag.$seed.log
   if [[ ! -x $bin ]]; then
     echo "no binary: $build $bench did not build" >"$log"
     echo "$build $name $seed nobuild" >"$log.status"
     return 0
   fi
+  # shellcheck disable=SC2086
   timeout "$TEST_TIMEOUT" "$bin" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 +verilator+coverage+file+"$BUILD_DIR/test/coverage/$build.$tag.$seed.dat" \
-    </dev/null >"$log" 2>&1
+    +verilator+rand+reset+2 +verilator+coverage+file+"$OUT/coverage/$build.$tag.$seed.dat" \
+    $SIM_ARGS </dev/null >"$log" 2>&1
   local rc=$?
   if [[ $rc -eq 0 ]] && grep -q "^TEST $name PASSED" "$log"; then
     echo "$build $name $seed pass" >"$log.status"
@@ -123,7 +157,8 @@ run_one() {
   fi
 }
 export -f run_one
-export TEST_TIMEOUT
+OUT=$out
+export TEST_TIMEOUT SIM_ARGS OUT
 rm -f "$out"/*.status
 xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3"' <"$out/plan.txt"
 
@@ -131,7 +166,9 @@ xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3"' <"$out/plan.txt"
 passed=0
 failed=0
 known_failed=0
-: >"$BUILD_DIR/targets.txt"
+targets=$BUILD_DIR/targets.txt
+[[ $regress -eq 1 ]] && targets=$out/targets.txt
+: >"$targets"
 is_known() {
   [[ -f $KNOWN ]] && grep -v '^\s*#' "$KNOWN" | awk -v b="$1" -v t="$2" '$1 == b && $2 == t {found = 1} END {exit !found}'
 }
@@ -139,14 +176,19 @@ while read -r build bench name seed; do
   tag=${name//\//.}
   log=$out/$build.$tag.$seed.log
   result=$(awk '{print $4}' "$log.status" 2>/dev/null || echo missing)
-  grep '^TARGET ' "$log" 2>/dev/null | sed "s/^TARGET /TARGET $build /" >>"$BUILD_DIR/targets.txt" || true
+  grep '^TARGET ' "$log" 2>/dev/null | sed "s/^TARGET /TARGET $build /" >>"$targets" || true
   if [[ $result == pass ]]; then
     passed=$((passed + 1))
+    [[ $regress -eq 1 ]] && continue
     if is_known "$build" "$name"; then
       echo "PASS $build $name seed $seed (listed as a known issue, which can now be removed)"
     else
       echo "PASS $build $name seed $seed"
     fi
+  elif [[ $regress -eq 1 ]]; then
+    failed=$((failed + 1))
+    first=$(grep -m 1 -E 'ERROR|Error|%Error|FAIL|Assertion' "$log" 2>/dev/null)
+    echo "FAIL $build $name seed $seed ($result): ${first:-no error line, see $log}"
   else
     failed=$((failed + 1))
     if is_known "$build" "$name" && [[ $result != nobuild ]]; then
@@ -159,9 +201,14 @@ while read -r build bench name seed; do
   fi
 done <"$out/plan.txt"
 
-if [[ -s $BUILD_DIR/targets.txt ]]; then
+if [[ $regress -eq 1 ]]; then
+  echo "regress: $passed passed, $failed failed of $((passed + failed)) runs"
+  [[ $failed_setup -eq 0 && $failed -eq 0 && $passed -gt 0 ]]
+  exit
+fi
+if [[ -s $targets ]]; then
   echo "targets (build name value limit):"
-  sed 's/^/  /' "$BUILD_DIR/targets.txt"
+  sed 's/^/  /' "$targets"
 fi
 echo "$passed passed, $failed failed"
 
