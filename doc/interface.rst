@@ -683,7 +683,9 @@ arrived and any write holds its write-tracking entry. They have no CompAck.
 Evict is completed with Comp and has no CompAck. When the line has no
 transaction in progress, Evict is completed in the pipeline without a tracker.
 CleanShared, CleanInvalid and MakeInvalid are completed with Comp and have no
-CompAck.
+CompAck. An atomic completes when its CompData has been sent and its memory write
+holds its write-tracking entry, or, after a memory read error, when its CompData
+has been sent.
 
 An atomic is answered with CompDBIDResp once the home holds a data buffer for it,
 and its ``trk`` names the tracker that takes the operand. The agent then sends
@@ -717,9 +719,17 @@ stays in I.
 The line is written even when the word does not change. If the memory read of
 the line returns an error, CompData carries ``err``, its data is zero, memory is
 not written and ``ERR_MEM_READ`` is logged with the requester as the source. The
-operand message must still be sent. Atomics to one line execute one at a time in
-arrival order, like any other requests, and a later request to the line reads
-the new value. Atomics to different lines execute concurrently.
+operand message must still be sent.
+
+An atomic is ordered with the other requests to its line, from agents and from
+the I/O port, in arrival order at the request pipeline like any request (see
+Requests that meet). Its old value is the word as left by every request ordered
+before it, and every request ordered after it sees the new value, because the
+line stays blocked until the atomic completes and the memory port performs the
+atomic's write before any later read or write of the line. An I/O line write
+that is outstanding together with the atomic may be ordered on either side of it,
+because its place is not seen at the ports before its burst's B. Atomics to
+different lines execute concurrently.
 
 Requests that meet
 ------------------

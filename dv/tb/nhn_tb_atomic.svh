@@ -28,16 +28,22 @@ class nhn_tb_atomic_rec;
   nhn_tb_txn txn;
   bit applied;
   word_t expect_old;
-  line_data_t seen[$];
+  line_data_t prior;
+  line_data_t result;
 endclass
 
-// Each atomic is applied to the model at the first of its memory write and its CompData, so
-// that a later reader never races the requester's CompData. A result equal to the old word
-// cannot be told from another write of the line, so such an atomic is judged at its CompData
-// against every value the line held since its operand went out.
+// An atomic is placed in its line's order at the first of its memory write and its CompData on
+// DAT_OUT. The line stays blocked until the CompData has left and the write holds its
+// write-tracking entry, so no later request has changed the line by then. The value before
+// the atomic is the line's one value, except where the order is free: an I/O write not yet
+// answered with B, and values still possible from such a write against an earlier agent
+// change. The atomic's old word settles them where it tells them apart.
 class nhn_tb_atomic_ref;
   nhn_tb_ref model;
   nhn_tb_atomic_rec pending[$];
+
+  // atomics placed at their CompData whose memory write has not been seen yet
+  nhn_tb_atomic_rec unwritten[$];
   int unsigned applied_at_write;
   int unsigned applied_at_data;
   int unsigned completed;
@@ -50,6 +56,7 @@ class nhn_tb_atomic_ref;
 
   function void clear();
     pending.delete();
+    unwritten.delete();
   endfunction
 
   function void start(nhn_tb_txn txn);
@@ -58,12 +65,9 @@ class nhn_tb_atomic_ref;
     pending.push_back(rec);
   endfunction
 
-  // called before the model changes a line
-  function void note(line_t line);
-    foreach (pending[k]) begin
-      if (pending[k].txn.line == line && !pending[k].applied)
-        pending[k].seen.push_back(model.value(line));
-    end
+  function int find(nhn_tb_txn txn);
+    foreach (pending[k]) if (pending[k].txn == txn) return k;
+    return -1;
   endfunction
 
   function line_data_t expected_line(nhn_tb_txn txn, line_data_t prior);
@@ -98,16 +102,38 @@ class nhn_tb_atomic_ref;
     end
   endfunction
 
-  // settle the value the atomic saw and place the I/O writes it saw, then record its line as an
-  // agent change, so that an I/O write placed later at its B keeps the value without it
-  // possible, and in the history that I/O reads are checked against
-  function void apply(line_t line, line_data_t base, int tag, line_data_t after);
-    model.settle(line, base);
-    if (tag >= 0) model.io_commit(line, tag, 0, 1);
-    note(line);
+  // Place the atomic after the priors that match. One match settles the value the atomic saw
+  // and the I/O writes it saw. Matches from several bases leave the results of all of them
+  // possible, with no I/O write placed, because the transfer did not show which base held.
+  function void apply(nhn_tb_txn txn, line_data_t values[$], line_data_t bases[$], int tags[$],
+                      int hits[$]);
+    line_t line = txn.line;
+    line_data_t results[$];
+    bit one_base = 1;
+    if (verbose)
+      $display("%0d atomic agent %0d txn %0d opcode %0d line %h old %h, %0d of %0d priors match",
+               now, txn.agent, txn.id, txn.op, line, line_word(values[hits[0]], txn.offset),
+               hits.size(), values.size());
+    foreach (hits[m]) if (bases[hits[m]] != bases[hits[0]]) one_base = 0;
+    if (one_base) begin
+      model.settle(line, bases[hits[0]]);
+      if (tags[hits[0]] >= 0) model.io_commit(line, tags[hits[0]], 0, 1);
+      results.push_back(expected_line(txn, values[hits[0]]));
+    end else begin
+      foreach (hits[m]) begin
+        line_data_t after = expected_line(txn, values[hits[m]]);
+        bit known = 0;
+        foreach (results[r]) if (results[r] == after) known = 1;
+        if (tags[hits[m]] < 0 && !known) results.push_back(after);
+      end
+    end
+
+    // an agent change, so that an I/O write placed later at its B keeps the value without it
+    // possible, and in the history that I/O reads are checked against
     model.first_note(line);
-    model.latest[line] = after;
+    model.latest[line] = results[0];
     model.alternatives.delete(line);
+    if (results.size() > 1) model.alternatives[line] = results[1:$];
     model.agent_change[line] = now;
     model.note(line);
   endfunction
@@ -117,99 +143,111 @@ class nhn_tb_atomic_ref;
     line_data_t values[$];
     line_data_t bases[$];
     int tags[$];
+
+    // An atomic placed at its CompData writes its result next. A write of the line as it was
+    // before the atomic belongs to a request ordered ahead of it.
+    foreach (unwritten[k]) begin
+      nhn_tb_atomic_rec rec = unwritten[k];
+      if (rec.txn.line != line) continue;
+      if (data == rec.result) begin
+        unwritten.delete(k);
+        return;
+      end
+      if (data != rec.prior) begin
+        fail($sformatf("agent %0d: atomic opcode %0d on line %h wrote word %h to memory, expected %h",
+                       rec.txn.agent, rec.txn.op, line, line_word(data, rec.txn.offset),
+                       line_word(rec.result, rec.txn.offset)));
+        unwritten.delete(k);
+      end
+      return;
+    end
+
     priors(line, values, bases, tags);
     foreach (pending[k]) begin
       nhn_tb_atomic_rec rec = pending[k];
+      int hits[$];
       if (rec.applied || rec.txn.line != line) continue;
+
+      // a write that leaves the line as it was cannot be told from another write of the line
       foreach (values[n]) begin
         line_data_t after = expected_line(rec.txn, values[n]);
-        if (after == values[n] || data != after) continue;
-        rec.applied = 1;
-        rec.expect_old = line_word(values[n], rec.txn.offset);
-        apply(line, bases[n], tags[n], after);
-        applied_at_write++;
-        return;
+        if (after != values[n] && data == after) hits.push_back(n);
       end
+      if (hits.size() == 0) continue;
+      rec.applied = 1;
+      rec.expect_old = line_word(values[hits[0]], rec.txn.offset);
+      apply(rec.txn, values, bases, tags, hits);
+      applied_at_write++;
+      return;
     end
   endfunction
 
-  function void complete(nhn_tb_txn txn, word_t old, bit err);
+  // the first CompData beat on DAT_OUT, which carries the old word
+  function void arrived(nhn_tb_txn txn, word_t old, bit err);
     nhn_tb_atomic_rec rec;
-    int index = -1;
-    foreach (pending[k]) if (pending[k].txn == txn) index = k;
-    if (index < 0) begin
-      fail($sformatf("agent %0d: CompData for an atomic that never received CompDBIDResp", txn.agent
-           ));
-      return;
-    end
+    line_data_t values[$];
+    line_data_t bases[$];
+    int tags[$];
+    int hits[$];
+    int index = find(txn);
+    if (index < 0) return;
     rec = pending[index];
-    pending.delete(index);
-    completed++;
-    if (op_count.exists(txn.op)) op_count[txn.op]++;
-    else op_count[txn.op] = 1;
-    txn.old_value = old;
 
-    // a read error leaves the line as it was, and the final memory check now covers it
+    // a read error leaves the line as it was, and the final memory check covers it
     if (err) begin
-      errors++;
       if (rec.applied) begin
-        fail($sformatf(
-             "agent %0d: atomic on line %h returned a read error but wrote memory",
-             txn.agent,
-             txn.line
-             ));
+        fail($sformatf("agent %0d: atomic on line %h returned a read error but wrote memory",
+                       txn.agent, txn.line));
       end
-      model.latest[txn.line] = model.value(txn.line);
+      rec.applied = 1;
+      rec.expect_old = old;
       return;
     end
 
     if (rec.applied) begin
       if (old != rec.expect_old) begin
-        fail($sformatf(
-             "agent %0d: atomic opcode %0d on line %h returned %h, expected %h",
-             txn.agent,
-             txn.op,
-             txn.line,
-             old,
-             rec.expect_old
-             ));
+        fail($sformatf("agent %0d: atomic opcode %0d on line %h returned %h, its memory write shows %h",
+                       txn.agent, txn.op, txn.line, old, rec.expect_old));
       end
       return;
     end
 
-    // not seen at the memory port yet, or a result equal to the old word
-    begin
-      line_data_t now_value = model.value(txn.line);
-      line_data_t values[$];
-      line_data_t bases[$];
-      int tags[$];
-      priors(txn.line, values, bases, tags);
-      foreach (values[n]) begin
-        if (line_word(values[n], txn.offset) == old) begin
-          apply(txn.line, bases[n], tags[n], expected_line(txn, values[n]));
-          applied_at_data++;
-          return;
-        end
-      end
-      foreach (rec.seen[k]) begin
-        if (line_word(
-                rec.seen[k], txn.offset
-            ) == old && atomic_result(
-                txn.op, old, txn.operand, txn.compare
-            ) == old)
-          return;
-      end
-      fail($sformatf(
-           "agent %0d: atomic opcode %0d on line %h returned %h, the line holds %h and no memory write carried the result",
-           txn.agent,
-           txn.op,
-           txn.line,
-           old,
-           line_word(
-               now_value, txn.offset
-           )
-           ));
+    priors(txn.line, values, bases, tags);
+    foreach (values[n]) if (line_word(values[n], txn.offset) == old) hits.push_back(n);
+    rec.applied = 1;
+    rec.expect_old = old;
+    if (hits.size() == 0) begin
+      fail($sformatf("agent %0d: atomic opcode %0d on line %h returned %h, expected %h%s",
+                     txn.agent, txn.op, txn.line, old, line_word(values[0], txn.offset),
+                     values.size() > 1 ? $sformatf(" or one of %0d other possible values",
+                                                   values.size() - 1) : ""));
+      return;
     end
+    apply(txn, values, bases, tags, hits);
+    applied_at_data++;
+    if (hits.size() == 1) begin
+      rec.prior = values[hits[0]];
+      rec.result = expected_line(txn, values[hits[0]]);
+      unwritten.push_back(rec);
+    end
+  endfunction
+
+  // the agent takes the CompData, after its judgement at DAT_OUT
+  function void complete(nhn_tb_txn txn, word_t old, bit err);
+    int index = find(txn);
+    if (index < 0) begin
+      fail($sformatf("agent %0d: CompData for an atomic that never received CompDBIDResp", txn.agent
+           ));
+      return;
+    end
+    if (!pending[index].applied)
+      fail($sformatf("agent %0d: atomic CompData taken but never seen on DAT_OUT", txn.agent));
+    pending.delete(index);
+    completed++;
+    if (op_count.exists(txn.op)) op_count[txn.op]++;
+    else op_count[txn.op] = 1;
+    txn.old_value = old;
+    if (err) errors++;
   endfunction
 endclass
 

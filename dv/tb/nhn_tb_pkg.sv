@@ -167,7 +167,6 @@ package nhn_tb_pkg;
 
     function void store(line_t line, line_data_t data);
       first_note(line);
-      if (atomic_ref != null) atomic_ref.note(line);
       latest[line] = data;
       alternatives.delete(line);
       agent_change[line] = now;
@@ -177,7 +176,6 @@ package nhn_tb_pkg;
     // a dropped dirty copy leaves memory as the value
     function void forget(line_t line);
       first_note(line);
-      if (atomic_ref != null) atomic_ref.note(line);
       if (latest.exists(line)) latest.delete(line);
       alternatives.delete(line);
       agent_change[line] = now;
@@ -203,6 +201,9 @@ package nhn_tb_pkg;
     function void note(line_t line);
       history[line].push_back(value(line));
       history_cycle[line].push_back(now);
+      if (verbose)
+        $display("%0d model line %h %h, %0d alternatives", now, line, value(line),
+                 alternatives.exists(line) ? alternatives[line].size() : 0);
     endfunction
 
     function line_data_t merge(line_data_t base, line_data_t data, line_strb_t strobe);
@@ -1081,6 +1082,7 @@ package nhn_tb_pkg;
           fail($sformatf(
                "%s: CompData for line %h (opcode %0d) carries a stale value", name(), line, txn.op
                ));
+          if (verbose) $display("%0d %s CompData %h", now, name(), txn.data);
         end
         install(line, txn.grant, txn.data);
       end
@@ -1179,6 +1181,9 @@ package nhn_tb_pkg;
         dato_given--;
         dato_seen++;
         dato_q.push_back(dato);
+        if (dato.beat == 0 && by_id.exists(dato.txn_id) && is_atomic(by_id[dato.txn_id].op) &&
+            !by_id[dato.txn_id].bad)
+          atomic_ref.arrived(by_id[dato.txn_id], dato.data[63:0], dato.err);
         if (verbose)
           $display(
               "%0d %s DAT_OUT txn %0d trk %0d grant %s beat %0d err %0d",
