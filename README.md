@@ -96,6 +96,7 @@ All units of the requirements are built.
 | `make lint` | Verilator -Wall and slang on the large, small and formal builds |
 | `make test` | unit and top-level tests of both builds, prints the measured targets; every bench is built with line and branch coverage and the cover points, and each test writes its own coverage data |
 | `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net |
+| `make regress` | the random tests of both builds (names starting with `random`, at the top and in the unit benches, and `long_reset`) on 20 seeds each from seed 101 (`REGRESS_SEEDS`, `REGRESS_FIRST`), with `JOBS` runs at a time, in build/regress; prints one line per failing seed with its first error and a summary (not part of CI) |
 | `make coverage` | merges the coverage data of the last full `make test` (running the test plan first if there is none for the current source), and reports the RTL's lines and branches per file against a goal of 90% and every cover point |
 | `make formal` | SymbiYosys bounded proofs on the formal build, and the same properties as concurrent assertions in a random Verilator run of the proof harness |
 | `make mutants` | the mutation table in dv/mutants.tsv; each mutant is applied to a copy, built in the bench of its catching test with the flags of `make test` under ccache, and run against that test; the catching tests must have passed in a `make test` of the current source |
@@ -103,6 +104,13 @@ All units of the requirements are built.
 | `make synth` | OpenROAD flow synthesis of both builds on ASAP7 (`SYNTH_BUILDS=small` for one), then area, macros, SF bits per tracked line counted from the netlist's macros, and setup timing at 450 MHz (not part of CI) |
 
 The test command is `make test`; `.ci/run` runs lint, elab, test, coverage, the CI mutants and formal, and prints the results of the test step last.
+`ONLY` runs one test (`ONLY=smoke`, or `ONLY="large smoke"` for one build), `MATCH` the
+tests whose build and name match an extended regular expression
+(`MATCH='^small [^/]*atomic'`), and `SIM_ARGS` adds plusargs to each run
+(`SIM_ARGS=+VERBOSE` prints every flit and every change of the reference model). A bench
+binary run by hand writes `coverage.dat` into the current directory unless it is given
+`+verilator+coverage+file+`, so failures are rerun through `make test`, which keeps logs
+and coverage data in build/test.
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, ccache (`.ci/run` installs it), rumur 2025.02 (`make model` only, `apt-get install rumur`), and the OpenROAD flow scripts for `make synth`.
 
 ### Continuous integration
@@ -296,13 +304,6 @@ Each line names what fails or is missing and why.
   3, 2, 1, 0 instead of the reserved class first. The I/O port's share of the grants
   of a class, which lets its line operations progress under agent streaming, is taken
   without regard to the class reservation.
-- `random_mix` seed 12 fails in the large build (seed 11 and the small build pass,
-  and seeds 13 to 15 were also run and pass). A ReadUnique served from memory after
-  an atomic on the same line is reported stale by the reference model at cycle
-  32358, and so are the copies made from it later. Whether the design or the atomic
-  part of the reference model is at fault is not known yet. The test is new, and the
-  reference model was loosened for it to accept an atomic result computed from any
-  value the line may still hold.
 - Setup timing at 450 MHz before placement fails in the small build by -145 ps at 13
   endpoints, the grant reservation registers of nhn_ingress_grant, reached from a
   tracker's state through the request pipeline's P0 ready (`make synth`). The large
@@ -338,11 +339,20 @@ Each line names what fails or is missing and why.
 - No test bounces a granted Evict a second time, so one branch of nhn_ingress is never
   taken (doc/verification.rst).
 - `rspo_held_credit` did not reproduce the head-of-line blocking on one agent's RSP_OUT
-  credit suspected earlier, but the bound it checks takes H from the run itself, so a
-  slow but finite stall only widens the bound.
-- The DMA master's random tests accept either value of a line when an agent changed
-  it after an I/O write to it was accepted. `io_write_then_agent` checks the exact
-  value where the order is defined.
+  credit suspected earlier, but it cannot fail on a slow stall of the other agents. The
+  grant bound of the specification takes H from the run itself, and its rules hold only
+  while every agent sinks its RSP_OUT and DAT_OUT traffic, so the specification gives no
+  bound for the other agents while one agent withholds its credit.
+- The DMA master's random tests accept either value of a line when an agent changed it
+  after an I/O write to it was accepted. `io_write_then_agent` checks the exact value
+  where the order is defined. A MakeInvalid or a dropped dirty copy makes memory the
+  reference model's value, so an I/O write that memory already holds can be placed a
+  second time at its B, and both values then stay possible until a transfer tells them
+  apart.
+- An atomic whose old word is the same under several values the line may still hold
+  leaves the result of each possible, and its memory write is then not compared with a
+  single result. This happens only where an I/O write to the line is not yet known to be
+  done.
 - The gate-level check and `make pnr` (the layout) are not written or run yet.
 - `.ci/run` passes in about 21 minutes with four jobs, but its CPU time (about 80
   minutes) would take about 40 minutes on two cores, past the half-hour aim. The test
