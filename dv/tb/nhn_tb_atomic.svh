@@ -28,7 +28,6 @@ class nhn_tb_atomic_rec;
   nhn_tb_txn txn;
   bit applied;
   word_t expect_old;
-  line_data_t prior;
   line_data_t result;
 endclass
 
@@ -44,6 +43,10 @@ class nhn_tb_atomic_ref;
 
   // atomics placed at their CompData whose memory write has not been seen yet
   nhn_tb_atomic_rec unwritten[$];
+
+  // the latest memory write of each line, which can be seen before the CompData is taken
+  line_data_t written[line_t];
+  longint unsigned written_cycle[line_t];
   int unsigned applied_at_write;
   int unsigned applied_at_data;
   int unsigned completed;
@@ -57,6 +60,8 @@ class nhn_tb_atomic_ref;
   function void clear();
     pending.delete();
     unwritten.delete();
+    written.delete();
+    written_cycle.delete();
   endfunction
 
   function void start(nhn_tb_txn txn);
@@ -143,20 +148,28 @@ class nhn_tb_atomic_ref;
     line_data_t values[$];
     line_data_t bases[$];
     int tags[$];
+    written[line] = data;
+    written_cycle[line] = now;
 
-    // An atomic placed at its CompData writes its result next. A write of the line as it was
-    // before the atomic belongs to a request ordered ahead of it.
+    // An atomic placed at its CompData writes its result at its turn. A write of a value the
+    // line held earlier can belong to a request ordered ahead of it, because a write-back can
+    // still wait for AW or W while an atomic that took snoop data sends its CompData.
     foreach (unwritten[k]) begin
       nhn_tb_atomic_rec rec = unwritten[k];
+      bit earlier = 0;
       if (rec.txn.line != line) continue;
       if (data == rec.result) begin
         unwritten.delete(k);
         return;
       end
-      if (data != rec.prior) begin
-        fail($sformatf("agent %0d: atomic opcode %0d on line %h wrote word %h to memory, expected %h",
+      if (model.history.exists(line))
+        foreach (model.history[line][h]) if (model.history[line][h] == data) earlier = 1;
+      if (!earlier) begin
+        fail($sformatf("agent %0d: atomic opcode %0d on line %h wrote word %h to memory, expected %h%s",
                        rec.txn.agent, rec.txn.op, line, line_word(data, rec.txn.offset),
-                       line_word(rec.result, rec.txn.offset)));
+                       line_word(rec.result, rec.txn.offset),
+                       line_word(data, rec.txn.offset) == line_word(rec.result, rec.txn.offset) ?
+                       " and the rest of the line differs" : ""));
         unwritten.delete(k);
       end
       return;
@@ -226,9 +239,10 @@ class nhn_tb_atomic_ref;
     apply(txn, values, bases, tags, hits);
     applied_at_data++;
     if (hits.size() == 1) begin
-      rec.prior = values[hits[0]];
       rec.result = expected_line(txn, values[hits[0]]);
-      unwritten.push_back(rec);
+      if (!(written.exists(txn.line) && written_cycle[txn.line] >= txn.send_cycle &&
+            written[txn.line] == rec.result))
+        unwritten.push_back(rec);
     end
   endfunction
 
