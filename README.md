@@ -304,6 +304,12 @@ Each line names what fails or is missing and why.
   3, 2, 1, 0 instead of the reserved class first. The I/O port's share of the grants
   of a class, which lets its line operations progress under agent streaming, is taken
   without regard to the class reservation.
+- `random_io` seed 112 fails in the small build (seed 7 passes). At cycle 4123 an INCR
+  read returns for one line a value that the reference model does not accept, while a
+  WRAP write that revisits its start line writes that line in two line operations.
+  Whether the design's order of these operations or the DMA master's model is at fault
+  is not known yet. `make regress` found it, and `random_io_bp` also fell short of its
+  50 I/O bursts on seeds 102, 105 and 118 of the small build.
 - Setup timing at 450 MHz before placement fails in the small build by -145 ps at 13
   endpoints, the grant reservation registers of nhn_ingress_grant, reached from a
   tracker's state through the request pipeline's P0 ready (`make synth`). The large
