@@ -310,6 +310,11 @@ Each line names what fails or is missing and why.
   Whether the design's order of these operations or the DMA master's model is at fault
   is not known yet. `make regress` found it, and `random_io_bp` also fell short of its
   50 I/O bursts on seeds 102, 105 and 118 of the small build.
+- `random_mix` seed 101 fails in the large build because of the reference model. A
+  MakeInvalid or a dropped dirty copy makes the memory image the line's value, but that
+  image changes only at B, so a write of the line still in flight (here a compare-swap's)
+  is lost from the model and the next atomic on the line is reported wrong. The model
+  must take the last write in the home's order instead.
 - Setup timing at 450 MHz before placement fails in the small build by -145 ps at 13
   endpoints, the grant reservation registers of nhn_ingress_grant, reached from a
   tracker's state through the request pipeline's P0 ready (`make synth`). The large
