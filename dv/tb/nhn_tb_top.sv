@@ -260,6 +260,38 @@ module nhn_tb_top;
       .wdata_i  (wdata)
   );
 
+  // white-box views inside the home
+  int unsigned                 peek_trk_free;
+  int unsigned                 peek_trk_evict;
+  int unsigned                 peek_pass;
+  logic        [          5:0] peek_err_valid;
+  err_t        [          5:0] peek_err;
+
+`ifdef NHN_GATE_LEVEL
+  // A netlist keeps none of these names, so the gate-level build reads them as idle.
+  // Its error reports are then seen only through the register unit and irq_o.
+  assign peek_trk_free = NumTrackers;
+  assign peek_trk_evict = 0;
+  assign peek_pass = 0;
+  assign peek_err_valid = '0;
+  assign peek_err = '0;
+`else
+  assign peek_trk_free = int'(u_dut.trk_free_count);
+  assign peek_trk_evict = int'(u_dut.trk_evict_count);
+  assign peek_pass = int'(u_dut.pipe_pass);
+  assign peek_err_valid = {
+    u_dut.mem_err_valid,
+    u_dut.data_err_valid,
+    u_dut.rsp_in_err_valid,
+    u_dut.snp_err_valid,
+    u_dut.trk_err_valid,
+    u_dut.ingress_err_valid
+  };
+  assign peek_err = {
+    u_dut.mem_err, u_dut.data_err, u_dut.rsp_in_err, u_dut.snp_err, u_dut.trk_err, u_dut.ingress_err
+  };
+`endif
+
   // free trackers peeked inside the home, as for the occupancy figures
   nhn_tb_retry_monitor u_retry_monitor (
       .clk_i       (clk),
@@ -269,16 +301,16 @@ module nhn_tb_top;
       .req_flit_i  (req_flit),
       .rspo_valid_i(rspo_valid),
       .rspo_flit_i (rspo_flit),
-      .trk_free_i  (int'(u_dut.trk_free_count))
+      .trk_free_i  (peek_trk_free)
   );
 
   // error reports are peeked inside the home, because the register unit is not built yet
   // occupancy sampled white-box from the top's internal counts
   always @(posedge clk) begin
     if (rst_n) begin
-      stat_trk_busy_sum += longint'(NumTrackers) - longint'(u_dut.trk_free_count);
-      stat_trk_evict_sum += longint'(u_dut.trk_evict_count);
-      stat_pass_sum += longint'(u_dut.pipe_pass);
+      stat_trk_busy_sum += longint'(NumTrackers) - longint'(peek_trk_free);
+      stat_trk_evict_sum += longint'(peek_trk_evict);
+      stat_pass_sum += longint'(peek_pass);
     end
   end
 
@@ -286,16 +318,8 @@ module nhn_tb_top;
       .clk_i   (clk),
       .rst_ni  (rst_n),
       .cycle_i (cycle),
-      .valid_i ({
-        u_dut.mem_err_valid,
-        u_dut.data_err_valid,
-        u_dut.rsp_in_err_valid,
-        u_dut.snp_err_valid,
-        u_dut.trk_err_valid,
-        u_dut.ingress_err_valid
-      }),
-      .report_i({u_dut.mem_err, u_dut.data_err, u_dut.rsp_in_err, u_dut.snp_err, u_dut.trk_err,
-                 u_dut.ingress_err})
+      .valid_i (peek_err_valid),
+      .report_i(peek_err)
   );
 
   nhn_tb_env env;
