@@ -2,8 +2,8 @@ SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
 .DEFAULT_GOAL := help
 
-BUILDS ?= large small
-LINT_BUILDS ?= large small formal
+BUILDS ?= large small pnr
+LINT_BUILDS ?= large small formal pnr
 BUILD_DIR ?= build
 JOBS ?= 2
 SIM_PRUNE ?= no
@@ -30,10 +30,10 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 TEST_ENV = BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) VERILATOR="$(VERILATOR)" \
 	VERILATOR_SIM_FLAGS="$(TEST_SIM_FLAGS)" EXTRA_FILES="$(TEST_EXTRA_FILES)"
 
-.PHONY: help lint elab test coverage formal model mutants synth clean
+.PHONY: help lint elab test coverage formal model mutants synth pnr gls-netlist gls gls-x clean
 
 help:
-	@echo "targets: lint elab test coverage formal model mutants synth clean"
+	@echo "targets: lint elab test coverage formal model mutants synth pnr gls gls-x clean"
 
 # each build is linted and elaborated as its own job
 lint:
@@ -106,6 +106,77 @@ synth:
 	  python3 scripts/synth_report.py $$build rtl/cfg/$$build/nhn_cfg_pkg.sv $$report || failed=1; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "synth failed"; exit 1; fi
+
+PNR_BUILD ?= pnr
+PNR_UNITS ?= nhn_req_pipe nhn_ctrl nhn_rsp_in nhn_rsp_out nhn_snoop nhn_ingress nhn_trackers \
+  nhn_mem_port nhn_io_port nhn_data_path
+PNR_WORK := $(abspath $(BUILD_DIR))/pnr
+PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  NHN_ROOT=$(CURDIR) NHN_BUILD=$(PNR_BUILD) WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS)
+
+# layout of each unit of the reduced build, then routing, DRC and both corners of each
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@failed=0; \
+	for unit in $(PNR_UNITS); do \
+	  name=$${unit#nhn_}; \
+	  log=$(PNR_WORK)/$$name; \
+	  report=$(PNR_WORK)/$$name-report.txt; \
+	  rm -f $$report; \
+	  echo "pnr $$unit"; \
+	  $(PNR_FLOW) NHN_UNIT=$$unit finish >$$log-flow.log 2>&1 \
+	    || { echo "FAIL pnr $$unit: flow, see $$log-flow.log"; failed=1; continue; }; \
+	  $(PNR_FLOW) NHN_UNIT=$$unit NHN_PNR_REPORT=$$report RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
+	    run >$$log-report.log 2>&1 \
+	    || { echo "FAIL pnr $$unit: report, see $$log-report.log"; failed=1; continue; }; \
+	  python3 scripts/pnr_report.py $$unit $$report \
+	    $(PNR_WORK)/logs/asap7/nhn_$(PNR_BUILD)_$$name/base/5_2_route.json || failed=1; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "pnr failed"; exit 1; fi
+	@echo "pnr passed"
+
+GLS_WORK := $(abspath $(BUILD_DIR))/gls
+GLS_NETLIST = $(PNR_WORK)/results/asap7/nhn_$(PNR_BUILD)/base/1_2_yosys.v
+GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+GLS_PACKAGES = +incdir+rtl/include rtl/cfg/$(PNR_BUILD)/nhn_cfg_pkg.sv \
+  $(filter rtl/pkg/%,$(shell cat rtl/nhn_common.f))
+GLS_TEST ?= smoke
+
+gls-netlist:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL gls: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+	@mkdir -p $(GLS_WORK)
+	@$(PNR_FLOW) synth >$(GLS_WORK)/synth.log 2>&1 \
+	  || { echo "FAIL gls: flow synthesis of $(PNR_BUILD), see $(GLS_WORK)/synth.log"; exit 1; }
+
+# One top-level test on the synthesized netlist of the reduced build. The cells are kept as
+# modules and compiled without optimisation, because inlining them into one top class
+# makes a C++ build of many hours.
+gls: gls-netlist
+	@echo "gls $(PNR_BUILD) $(GLS_TEST)"
+	@rm -rf $(GLS_WORK)/obj
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -fno-inline -MAKEFLAGS OPT_FAST=-O0 -DNHN_GATE_LEVEL \
+	  -Wno-SPECIFYIGN -j $(JOBS) \
+	  -Mdir $(GLS_WORK)/obj -o sim $(GLS_CELLS) dv/gls/fakeram7_2048x39.sv $(GLS_NETLIST) \
+	  $(GLS_PACKAGES) -f dv/tb/tb.f --top-module nhn_tb_top >$(GLS_WORK)/compile.log 2>&1 \
+	  || { echo "FAIL gls: build, see $(GLS_WORK)/compile.log"; exit 1; }
+	@$(GLS_WORK)/obj/sim +TEST=$(GLS_TEST) +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \
+	  >$(GLS_WORK)/$(GLS_TEST).log 2>&1 || true
+	@grep -q "^TEST $(GLS_TEST) PASSED" $(GLS_WORK)/$(GLS_TEST).log \
+	  || { echo "FAIL gls $(GLS_TEST), see $(GLS_WORK)/$(GLS_TEST).log"; exit 1; }
+	@echo "gls passed"
+
+# the same netlist from X in Icarus, through reset, with every control output checked
+gls-x: gls-netlist
+	@echo "gls-x $(PNR_BUILD)"
+	@iverilog -g2012 -o $(GLS_WORK)/x.vvp -s nhn_gls_x_tb $(GLS_CELLS) dv/gls/fakeram7_2048x39.sv \
+	  $(GLS_NETLIST) rtl/cfg/$(PNR_BUILD)/nhn_cfg_pkg.sv dv/gls/nhn_gls_x_tb.sv \
+	  >$(GLS_WORK)/x-compile.log 2>&1 \
+	  || { echo "FAIL gls-x: build, see $(GLS_WORK)/x-compile.log"; exit 1; }
+	@vvp -n $(GLS_WORK)/x.vvp >$(GLS_WORK)/x.log 2>&1 || true
+	@grep -q "^TEST gls_x PASSED" $(GLS_WORK)/x.log \
+	  || { echo "FAIL gls-x, see $(GLS_WORK)/x.log"; exit 1; }
+	@echo "gls-x passed"
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,4 +1,4 @@
-current_design nhn_top
+current_design $::env(DESIGN_NAME)
 
 set clk_name core_clock
 set clk_period 2222
