@@ -150,8 +150,8 @@ gls-netlist:
 	  || { echo "FAIL gls: flow synthesis of $(PNR_BUILD), see $(GLS_WORK)/synth.log"; exit 1; }
 
 # One top-level test on the synthesized netlist of the reduced build. The cells are kept as
-# modules and compiled without optimisation, because inlining them into one top class
-# makes a C++ build of many hours.
+# modules and compiled without optimisation, because inlined into the top class they give
+# about 230 large C++ files that take minutes each.
 gls: gls-netlist
 	@echo "gls $(PNR_BUILD) $(GLS_TEST)"
 	@rm -rf $(GLS_WORK)/obj

@@ -1,6 +1,5 @@
-// Behavioral model of the ASAP7 one-port macro, with the read behaviour of nhn_ram_sp.
-// The platform's own model ORs written data into the word and drives X after an idle
-// cycle, so it is not used in simulation.
+// The platform's own model ORs written data into the word and reads X after an idle
+// cycle, so gate-level runs use this one, which behaves as nhn_ram_sp.
 module fakeram7_2048x39 (
     input  logic        clk,
     input  logic        ce_in,

@@ -93,17 +93,20 @@ All units of the requirements are built.
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the large, small and formal builds |
+| `make lint` | Verilator -Wall and slang on the large, small, formal and pnr builds |
 | `make test` | unit and top-level tests of both builds, prints the measured targets; every bench is built with line and branch coverage and the cover points, and each test writes its own coverage data |
-| `make elab` | Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net |
+| `make elab` | Yosys elaboration of the large, small and pnr builds: no latch, loop, undriven or multiply driven net |
 | `make coverage` | merges the coverage data of the last full `make test` (running the test plan first if there is none for the current source), and reports the RTL's lines and branches per file against a goal of 90% and every cover point |
 | `make formal` | SymbiYosys bounded proofs on the formal build, and the same properties as concurrent assertions in a random Verilator run of the proof harness |
 | `make mutants` | the mutation table in dv/mutants.tsv; each mutant is applied to a copy, built in the bench of its catching test with the flags of `make test` under ccache, and run against that test; the catching tests must have passed in a `make test` of the current source |
 | `make model` | the rumur protocol and pipeline models (not part of CI) |
 | `make synth` | OpenROAD flow synthesis of both builds on ASAP7 (`SYNTH_BUILDS=small` for one), then area, macros, SF bits per tracked line counted from the netlist's macros, and setup timing at 450 MHz (not part of CI) |
+| `make pnr` | OpenROAD flow layout of each unit of the pnr build on ASAP7, then routing, router DRC, and setup and hold at the slow and fast corners (not part of CI) |
+| `make gls` | the `smoke` test on the synthesized netlist of the pnr build, in Verilator with the ASAP7 cell models (not part of CI) |
+| `make gls-x` | the same netlist in Icarus Verilog from X through reset, with every control output checked for X and Z (not part of CI) |
 
 The test command is `make test`; `.ci/run` runs lint, elab, test, coverage, the CI mutants and formal, and prints the results of the test step last.
-Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, ccache (`.ci/run` installs it), rumur 2025.02 (`make model` only, `apt-get install rumur`), and the OpenROAD flow scripts for `make synth`.
+Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, ccache (`.ci/run` installs it), rumur 2025.02 (`make model` only, `apt-get install rumur`), the OpenROAD flow scripts for `make synth` and `make pnr`, and Icarus Verilog 13 for `make gls-x`.
 
 ### Continuous integration
 
@@ -275,17 +278,102 @@ Failing endpoints of the large build before the timing changes, by unit:
 The SF array, banks, decision and sweep, the snoop unit and its ports, the control unit
 and the I/O port meet timing in both builds.
 
-### Layout plan
+### Layout
 
-The large build has about 865,000 cells and single units of it are far past 40,000
-(the trackers with their entries about 229,000, the snoop unit with its ports about
-173,000). The small build has about 211,000 cells, and its largest units are under
-40,000, but its worst paths run from the trackers through the request pipeline into
-the ingress, which a layout unit by unit would time only against port budgets. `make
-pnr` will therefore lay out the whole top level at reduced sizes, with a reduced
-configuration package that keeps the SF macros, from the same syn/config.mk and
-syn/constraints.sdc. The full-size design is timed by `make synth` only, before
-placement. Neither the reduced package nor the layout exists yet.
+`make pnr` runs the stock OpenROAD flow on ASAP7 (synthesis, floorplan, placement, clock
+tree, routing and the final report) for the pnr build, from the same syn/config.mk and
+syn/constraints.sdc as `make synth`. The pnr build (rtl/cfg/pnr/nhn_cfg_pkg.sv,
+rtl/nhn_pnr.f) is built from the shipped RTL with the agent and tracker counts of the
+formal build, and its snoop filter keeps 2,048 sets, so each of its two ways is one
+fakeram7_2048x39 macro.
+
+| parameter | pnr | small |
+|---|---|---|
+| agents | 2 | 4 |
+| SF sets and ways | 2,048 by 2 | 2,048 by 8 |
+| SF macros (fakeram7_2048x39) | 2 | 8 |
+| trackers | 4 | 16 |
+| trackers reserved for evictions, for each class | 1, 0 | 1, 1 |
+| data buffers | 2 | 6 |
+| write-tracking entries | 4 | 16 |
+| I/O line slots | 2 | 4 |
+
+The flow's synthesis of the whole pnr build, mapped flat, gives 87,991 standard cells
+and the two macros. Most of these cells do not scale with the configuration. The
+256-bit memory and DAT data path alone has 29,058 of them, and the I/O port keeps its
+128-bit data and 16-entry AW and AR queues in every build. The parameters left to
+reduce size only small queues, so the top level cannot be brought near 40,000 cells.
+`make pnr` therefore lays out each of the ten units under nhn_top as a block of its
+own (`NHN_UNIT` in syn/config.mk), with every unit elaborated from the pnr
+configuration package. `PNR_UNITS` selects units, for example
+`make pnr PNR_UNITS=nhn_req_pipe`, and each unit's flow runs in build/pnr.
+
+| unit | standard cells after synthesis |
+|---|---|
+| nhn_data_path | 29,058 |
+| nhn_trackers | 6,493 |
+| nhn_req_pipe | 5,061, with the two SF macros |
+| nhn_io_port, nhn_mem_port, nhn_ingress, nhn_snoop, nhn_rsp_in, nhn_rsp_out, nhn_ctrl | not obtained yet |
+
+Every port of a unit gets the budgets of syn/constraints.sdc against the 2,222 ps
+clock. Every input and output has an external delay of at most 667 ps and at least
+111 ps (30% and 5% of the period), the reset input included. A path that crosses
+units is therefore timed only against these budgets, and the whole path is timed by
+`make synth`, before placement. nhn_req_pipe holds the SF array and is placed
+at 20% utilization, because the macro is 166.6 um tall. The other units are placed at
+40%.
+
+After routing, each unit's layout is timed at the slow (WC) and fast (BC) corners with
+the extracted parasitics, reset recovery and removal included (syn/pnr_report.tcl).
+The target fails on a missing report or report section, on an unrouted net, on a
+router DRC violation, or on negative setup or hold slack at either corner
+(scripts/pnr_report.py).
+
+The layout has been run for nhn_req_pipe only, and that run had reached detailed
+routing (385 violations after 30% of the first pass) when this was written, so no final
+figure has been obtained for any unit. The figures of the finished stages of that run
+(`make pnr`, nhn_req_pipe, from the flow's stage metrics) are given below. The
+worst slack there is the worst over both corners, with parasitics estimated from
+placement or global routing.
+
+| figure (`make pnr`, nhn_req_pipe) | after clock tree | after global routing |
+|---|---|---|
+| die area | 38,313 um^2 | 38,313 um^2 |
+| standard cells, with tap cells and buffers | 10,864 | 10,864 |
+| standard-cell area | 1,028 um^2 | 1,028 um^2 |
+| macro area (two fakeram7_2048x39) | 6,774 um^2 | 6,774 um^2 |
+| utilization | 20.8% | 20.8% |
+| hold buffers inserted | 1,562 | |
+| worst setup slack, both corners | 103.4 ps | 106.7 ps |
+| worst hold slack, both corners | 0.06 ps | 12.1 ps |
+
+The following figures have not been obtained for any unit: setup and hold slack at
+each corner after routing, router DRC count, and routed nets.
+
+### Gate-level simulation
+
+`make gls` builds the top-level testbench against the flow's synthesized netlist of
+the whole pnr build (1_2_yosys.v), with the platform's ASAP7 standard-cell models and a
+behavioral model of fakeram7_2048x39 (dv/gls), and runs `smoke`. The platform's own
+model of the macro is not used, because it ORs written data into the word and reads X
+after an idle cycle. Compiled with `NHN_GATE_LEVEL`, the testbench reads its white-box
+views of the home (tracker occupancy, internal error reports) as idle, because the
+netlist keeps none of those names, so its error reports are seen only through the
+registers and `irq_o`.
+
+`make gls-x` runs the same netlist in Icarus Verilog (dv/gls/nhn_gls_x_tb.sv). Every
+flop and macro word starts at X, every input is idle and known, and reset is held for
+10 cycles and then released for 3,000 cycles, which covers the SF initialization of
+2,048 cycles.
+From the second cycle of reset on, every valid, ready and credit output, `apb_pready_o`
+and `irq_o` are checked for X and Z on each cycle.
+
+`make gls-x` passes: every checked output is known from the second cycle of reset
+through the 3,000 cycles after it. With reset never asserted, the same bench reports
+X on every agent valid and credit output, so the check can fail. `make gls` has not
+finished. Its Verilator build of the netlist (about 88,000 cells) and the testbench
+had not completed when this was written, so the `smoke` result on the netlist has
+not been obtained. The same test passes on the RTL of the pnr build.
 
 ## Known issues
 
@@ -343,7 +431,15 @@ Each line names what fails or is missing and why.
 - The DMA master's random tests accept either value of a line when an agent changed
   it after an I/O write to it was accepted. `io_write_then_agent` checks the exact
   value where the order is defined.
-- The gate-level check and `make pnr` (the layout) are not written or run yet.
+- `make pnr` has not been run to completion. The pnr build, near the smallest
+  configuration, has 87,991 cells, so the units are laid out one at a time, and a path between units is timed
+  only against the port budgets. Only nhn_req_pipe has been started, and it had not
+  finished routing, so neither routing, DRC nor post-route timing is known for any unit.
+- `make gls` (the `smoke` test on the pnr netlist) has not finished building, so it
+  has no result. `make gls-x` passes.
+- At the fast corner (BC), OpenSTA reports that the timing arcs of the XOR and XNOR
+  cells of the platform's FF library are not found in the SS library cells (STA-1111),
+  so the fast-corner delays of those cells are in doubt.
 - `.ci/run` passes in about 21 minutes with four jobs, but its CPU time (about 80
   minutes) would take about 40 minutes on two cores, past the half-hour aim. The test
   step and three slow mutants (M21, M23, M27) take most of it.
