@@ -60,14 +60,15 @@ puts $out "unrouted_nets $unrouted"
 puts $out [format "period %.1f" [get_property [get_clocks core_clock] period]]
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
+    # a path found here is freed by the next search, so its names are taken at once
     set worst ""
-    set worst_path ""
     foreach path [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1 \
                     -endpoint_path_count 1] {
       set slack [get_property $path slack]
       if { $worst == "" || $slack < $worst } {
         set worst $slack
-        set worst_path $path
+        set start [get_full_name [get_property $path startpoint]]
+        set end [get_full_name [get_property $path endpoint]]
       }
     }
     set failing 0
@@ -79,9 +80,7 @@ foreach corner $::env(CORNERS) {
     }
     if { $worst != "" } {
       puts $out [format "slack %s %s %.1f %d" $corner $check $worst $failing]
-      puts $out [format "path %s %s %s %s" $corner $check \
-        [get_full_name [get_property $worst_path startpoint]] \
-        [get_full_name [get_property $worst_path endpoint]]]
+      puts $out [format "path %s %s %s %s" $corner $check $start $end]
     }
   }
 }
