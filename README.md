@@ -329,26 +329,29 @@ The target fails on a missing report or report section, on an unrouted net, on a
 router DRC violation, or on negative setup or hold slack at either corner
 (scripts/pnr_report.py).
 
-The layout has been run for nhn_req_pipe only, and that run had reached detailed
-routing (385 violations after 30% of the first pass) when this was written, so no final
-figure has been obtained for any unit. The figures of the finished stages of that run
-(`make pnr`, nhn_req_pipe, from the flow's stage metrics) are given below. The
-worst slack there is the worst over both corners, with parasitics estimated from
-placement or global routing.
+The layout has been run for nhn_req_pipe only, and that run was still in detailed
+routing when this was written, so no final figure has been obtained for any unit. The
+figures below come from the finished stages of that run (`make pnr`, nhn_req_pipe).
+The global-routing database was timed with the steps of syn/pnr_report.tcl, with parasitics
+estimated from global routing in place of the extracted ones.
 
-| figure (`make pnr`, nhn_req_pipe) | after clock tree | after global routing |
-|---|---|---|
-| die area | 38,313 um^2 | 38,313 um^2 |
-| standard cells, with tap cells and buffers | 10,864 | 10,864 |
-| standard-cell area | 1,028 um^2 | 1,028 um^2 |
-| macro area (two fakeram7_2048x39) | 6,774 um^2 | 6,774 um^2 |
-| utilization | 20.8% | 20.8% |
-| hold buffers inserted | 1,562 | |
-| worst setup slack, both corners | 103.4 ps | 106.7 ps |
-| worst hold slack, both corners | 0.06 ps | 12.1 ps |
+| figure (`make pnr`, nhn_req_pipe, after global routing) | value |
+|---|---|
+| die area | 38,313 um^2 |
+| core area | 37,498 um^2 |
+| standard cells, without tap cells | 7,127 |
+| standard-cell area | 913 um^2 |
+| macro area (two fakeram7_2048x39) | 6,774 um^2 |
+| utilization of the core | 20.5% |
+| hold buffers inserted at the clock tree stage | 1,562 |
+| worst setup slack, WC | 106.7 ps (walk_set_i to alloc_valid_o) |
+| worst hold slack, WC | 48.6 ps |
+| worst setup slack, BC | 505.3 ps |
+| worst hold slack, BC | 12.1 ps |
 
 The following figures have not been obtained for any unit: setup and hold slack at
-each corner after routing, router DRC count, and routed nets.
+each corner after detailed routing with extracted parasitics, router DRC count, and
+routed nets. Nor has any figure been obtained for the other nine units.
 
 ### Gate-level simulation
 
