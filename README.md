@@ -332,8 +332,8 @@ router DRC violation, or on negative setup or hold slack at either corner
 The layout has been run for nhn_req_pipe only, and that run was still in detailed
 routing when this was written, so no final figure has been obtained for any unit. The
 figures below come from the finished stages of that run (`make pnr`, nhn_req_pipe).
-The global-routing database was timed with the steps of syn/pnr_report.tcl, with parasitics
-estimated from global routing in place of the extracted ones.
+The global-routing database was timed with the steps of syn/pnr_report.tcl, with
+parasitics estimated from global routing in place of the extracted ones.
 
 | figure (`make pnr`, nhn_req_pipe, after global routing) | value |
 |---|---|
