@@ -330,7 +330,9 @@ router DRC violation, or on negative setup or hold slack at either corner
 (scripts/pnr_report.py).
 
 The layout has been run for nhn_req_pipe only, and that run was still in detailed
-routing when this was written, so no final figure has been obtained for any unit. The
+routing when this was written. The first pass of the detailed router ended with 1,815
+violations, and the router had started its second pass, so no final figure has been
+obtained for any unit. The
 figures below come from the finished stages of that run (`make pnr`, nhn_req_pipe).
 The global-routing database was timed with the steps of syn/pnr_report.tcl, with
 parasitics estimated from global routing in place of the extracted ones.
@@ -375,8 +377,8 @@ and `irq_o` are checked for X and Z on each cycle.
 through the 3,000 cycles after it. With reset never asserted, the same bench reports
 X on every agent valid and credit output, so the check can fail. `make gls` has not
 finished. Its Verilator build of the netlist (about 88,000 cells) and the testbench
-had not completed when this was written, so the `smoke` result on the netlist has
-not been obtained. The same test passes on the RTL of the pnr build.
+was compiling 384 C++ files on one core when this was written, so the `smoke` result
+on the netlist has not been obtained. The same test passes on the RTL of the pnr build.
 
 ## Known issues
 
