@@ -67,6 +67,16 @@ module nhn_data_path
     output err_num_t                      err_num_o
 );
 
+  localparam int unsigned RBeats = 2;
+  localparam int unsigned RCountW = $clog2(RBeats + 1);
+
+  typedef struct packed {
+    trk_t       trk;
+    beat_t      data;
+    logic [1:0] resp;
+    logic       last;
+  } r_beat_t;
+
   // DAT_IN ports
   agent_mask_t                 head_valid;
   dati_flit_t  [NumAgents-1:0] head;
@@ -106,13 +116,23 @@ module nhn_data_path
   agent_mask_t                 atm_take;
 
   // AXI R
+  r_beat_t                     r_in;
+  r_beat_t                     r_head;
+  logic                        r_push;
+  logic                        r_valid;
+  logic                        r_empty;
+  logic                        r_full;
+  logic        [  RCountW-1:0] r_count;
+  logic        [  RCountW-1:0] r_count_next;
+  logic                        r_ready_q;
+  logic                        r_go;
+  logic                        r_pop;
   trk_t                        r_trk;
   trk_route_t                  r_route;
   logic                        r_to_buf;
   logic                        r_to_agent;
   logic                        r_to_io;
   agent_t                      r_agent;
-  logic                        r_fire;
   logic                        r_err;
   agent_mask_t                 r_want;
   agent_mask_t                 r_take;
@@ -181,36 +201,75 @@ module nhn_data_path
   logic                        err_valid_q;
   err_t                        err_q;
 
+  // R beat register
+  assign r_push = m_axi_rvalid_i && r_ready_q;
+  assign r_in.trk = trk_t'(m_axi_rid_i);
+  assign r_in.data = m_axi_rdata_i;
+  assign r_in.resp = m_axi_rresp_i;
+  assign r_in.last = m_axi_rlast_i;
+
+  nhn_fifo #(
+      .Depth (RBeats),
+      .data_t(r_beat_t)
+  ) u_r_beats (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (r_push),
+      .data_i (r_in),
+      .full_o (r_full),
+      .pop_i  (r_pop),
+      .data_o (r_head),
+      .empty_o(r_empty),
+      .count_o(r_count)
+  );
+
+  assign r_valid = !r_empty;
+
+  // RREADY comes from a flop, so neither an R input nor the route lookup reaches it
+  assign r_count_next = r_count + RCountW'(r_push) - RCountW'(r_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_ready_q <= 1'b0;
+    end else begin
+      r_ready_q <= (r_count_next < RCountW'(RBeats));
+    end
+  end
+
+  assign m_axi_rready_o = r_ready_q;
+
   // memory data routing
-  assign r_trk = trk_t'(m_axi_rid_i);
+  assign r_trk = r_head.trk;
   assign r_route = trk_route_i[r_trk];
   assign r_to_buf = r_route.mem_to_buf;
   assign r_to_agent = !r_to_buf && (r_route.src < src_t'(NumAgents));
   assign r_to_io = !r_to_buf && (r_route.src == src_t'(IoSrc));
   assign r_agent = agent_t'(r_route.src);
-  assign r_err = (m_axi_rresp_i != 2'b00);
+  assign r_err = (r_head.resp != 2'b00);
 
   // a beat into the data buffer yields the write port to the DAT_IN stage, and a beat to the
   // I/O port yields io_rdata to snooped data
   always_comb begin
     if (r_to_buf) begin
-      m_axi_rready_o = !buf_we;
+      r_go = !buf_we;
     end else if (r_to_io) begin
-      m_axi_rready_o = !buf_to_io;
+      r_go = !buf_to_io;
     end else begin
-      m_axi_rready_o = r_to_agent && port_open[r_agent];
+      r_go = r_to_agent && port_open[r_agent];
     end
   end
-  assign r_fire = m_axi_rvalid_i && m_axi_rready_o;
+  assign r_pop = r_valid && r_go;
 
-  // a staged forward owns its port, then memory data, then atomic CompData
+  // A staged forward owns its port, then memory data, then atomic CompData. Memory data leaves
+  // from the beat register in the cycle it is taken, so it also waits while the port shows a
+  // flit loaded in the previous cycle.
   for (genvar port = 0; port < NumAgents; port++) begin : g_r_want
     assign out_has_credit[port] = (out_credit_q[port] != '0);
     assign fwd_take[port] = fwd_valid_q && (fwd_agent_q == agent_t'(port));
-    assign port_open[port] = out_has_credit[port] && !fwd_take[port];
-    assign r_want[port] = m_axi_rvalid_i && r_to_agent && (r_agent == agent_t'(port));
+    assign port_open[port] = out_has_credit[port] && !fwd_take[port] && !out_valid_q[port];
+    assign r_want[port] = r_valid && r_to_agent && (r_agent == agent_t'(port));
     assign r_take[port] = r_want[port] && port_open[port];
-    assign out_free[port] = port_open[port] && !r_want[port];
+    assign out_free[port] = out_has_credit[port] && !fwd_take[port] && !r_want[port];
   end
 
   always_comb begin
@@ -220,9 +279,9 @@ module nhn_data_path
     r_flit.trk = r_trk;
     r_flit.grant = r_route.grant;
     r_flit.err = r_err;
-    r_flit.beat = m_axi_rlast_i;
-    r_flit.last = m_axi_rlast_i;
-    r_flit.data = m_axi_rdata_i;
+    r_flit.beat = r_head.last;
+    r_flit.last = r_head.last;
+    r_flit.data = r_head.data;
   end
 
   // read completion
@@ -233,9 +292,9 @@ module nhn_data_path
       rd_done_trk_q <= '0;
       rd_err_q      <= 1'b0;
     end else begin
-      rd_done_q <= r_fire && m_axi_rlast_i;
-      if (r_fire) begin
-        r_err_seen_q[r_trk] <= r_err && !m_axi_rlast_i;
+      rd_done_q <= r_pop && r_head.last;
+      if (r_pop) begin
+        r_err_seen_q[r_trk] <= r_err && !r_head.last;
         rd_done_trk_q <= r_trk;
         rd_err_q <= r_err || r_err_seen_q[r_trk];
       end
@@ -256,8 +315,7 @@ module nhn_data_path
   // not wait for the R routing.
   for (genvar port = 0; port < NumAgents; port++) begin : g_fwd_credit
     logic may_send;
-    assign may_send = fwd_take[port] || m_axi_rvalid_i ||
-        (atm_valid && (atm_agent == agent_t'(port)));
+    assign may_send = fwd_take[port] || r_valid || (atm_valid && (atm_agent == agent_t'(port)));
     assign fwd_credit_ok[port] = connected_i[port] &&
         ((out_credit_q[port] > CreditW'(1)) || (out_has_credit[port] && !may_send));
   end
@@ -344,7 +402,7 @@ module nhn_data_path
         out_credit_q[port] <= '0;
         out_valid_q[port]  <= 1'b0;
       end else begin
-        out_valid_q[port] <= out_take[port];
+        out_valid_q[port] <= fwd_take[port] || atm_take[port];
         if (!connected_i[port]) begin
           out_credit_q[port] <= '0;
         end else begin
@@ -355,12 +413,10 @@ module nhn_data_path
     end
 
     // The flit is loaded whenever the port holds a credit, because valid marks it. This keeps
-    // the R routing off the enable of the wide register.
+    // the atomic take off the enable of the wide register.
     always_ff @(posedge clk_i) begin
       if (out_has_credit[port]) begin
-        if (r_want[port] && !fwd_take[port]) begin
-          out_flit_q[port] <= r_flit;
-        end else if (fwd_take[port]) begin
+        if (fwd_take[port]) begin
           out_flit_q[port] <= fwd_flit;
         end else begin
           out_flit_q[port] <= atm_flit;
@@ -368,15 +424,17 @@ module nhn_data_path
       end
     end
 
+    // the port shows its own register or else the R beat, and valid says whether either is sent
+    assign dato_valid_o[port] = out_valid_q[port] || r_take[port];
+    assign dato_flit_o[port]  = out_valid_q[port] ? out_flit_q[port] : r_flit;
+
     `NHN_ASSERT_NEVER(a_dat_out_no_credit, out_take[port] && !out_has_credit[port])
     `NHN_ASSERT_NEVER(a_dat_out_credit_overflow,
                       dato_credit_i[port] && (out_credit_q[port] == '1) && !out_take[port])
     `NHN_ASSERT_NEVER(a_dat_out_two_sources, $countones(
                       {r_take[port], fwd_take[port], atm_take[port]}) > 1)
+    `NHN_ASSERT_NEVER(a_dat_out_r_over_flit, r_take[port] && out_valid_q[port])
   end
-
-  assign dato_valid_o = out_valid_q;
-  assign dato_flit_o  = out_flit_q;
 
   // buffer stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -470,7 +528,7 @@ module nhn_data_path
     if (!rst_ni) begin
       io_valid_q <= 1'b0;
     end else begin
-      io_valid_q <= buf_to_io || (r_fire && r_to_io);
+      io_valid_q <= buf_to_io || (r_pop && r_to_io);
     end
   end
 
@@ -480,11 +538,11 @@ module nhn_data_path
       io_rdata_q.beat <= buf_beat_q;
       io_rdata_q.err  <= 1'b0;
       io_rdata_q.data <= buf_data_q;
-    end else if (r_fire && r_to_io) begin
+    end else if (r_pop && r_to_io) begin
       io_rdata_q.slot <= slot_t'(r_route.txn_id);
-      io_rdata_q.beat <= m_axi_rlast_i;
-      io_rdata_q.err  <= r_err || (m_axi_rlast_i && r_err_seen_q[r_trk]);
-      io_rdata_q.data <= m_axi_rdata_i;
+      io_rdata_q.beat <= r_head.last;
+      io_rdata_q.err  <= r_err || (r_head.last && r_err_seen_q[r_trk]);
+      io_rdata_q.data <= r_head.data;
     end
   end
 
@@ -492,10 +550,10 @@ module nhn_data_path
   assign io_rdata_o = io_rdata_q;
 
   // data buffer
-  assign ram_we = buf_we || (r_fire && r_to_buf);
+  assign ram_we = buf_we || (r_pop && r_to_buf);
   assign ram_widx = buf_we ? buf_dbuf : r_route.dbuf;
-  assign ram_wbeat = buf_we ? buf_beat_q : m_axi_rlast_i;
-  assign ram_wdata = buf_we ? buf_data_q : m_axi_rdata_i;
+  assign ram_wbeat = buf_we ? buf_beat_q : r_head.last;
+  assign ram_wdata = buf_we ? buf_data_q : r_head.data;
 
   // the old word of an atomic is kept as its line enters the buffer
   logic        ram_atomic;
@@ -633,12 +691,22 @@ module nhn_data_path
     `NHN_ASSERT_NEVER(a_rid_range, m_axi_rvalid_i && (m_axi_rid_i[AxiIdW-1:TrkW] != '0))
   end
 
-  `NHN_ASSERT_NEVER(a_r_idle_trk, m_axi_rvalid_i && !trk_busy_i[r_trk])
-  `NHN_ASSERT_NEVER(a_r_to_buf_none, m_axi_rvalid_i && r_to_buf && !r_route.dbuf_valid)
-  `NHN_ASSERT_NEVER(a_r_no_target, m_axi_rvalid_i && !r_to_buf && !r_to_agent && !r_to_io)
+  `NHN_ASSERT_NEVER(a_r_idle_trk, m_axi_rvalid_i && !trk_busy_i[trk_t'(m_axi_rid_i)])
+  `NHN_ASSERT_NEVER(a_r_head_idle_trk, r_valid && !trk_busy_i[r_trk])
+  `NHN_ASSERT_NEVER(a_r_to_buf_none, r_valid && r_to_buf && !r_route.dbuf_valid)
+  `NHN_ASSERT_NEVER(a_r_no_target, r_valid && !r_to_buf && !r_to_agent && !r_to_io)
   `NHN_ASSERT(a_r_stable, m_axi_rvalid_i && !m_axi_rready_o |=> m_axi_rvalid_i && $stable
                           ({m_axi_rid_i, m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i}))
   `NHN_ASSERT_ONEHOT0(a_dat_in_one_pop, in_pop)
-  `NHN_ASSERT_NEVER(a_ram_write_clash, buf_we && r_fire && r_to_buf)
+  `NHN_ASSERT_NEVER(a_ram_write_clash, buf_we && r_pop && r_to_buf)
+
+  // R beat register: RREADY is the room left after the last cycle's transfers, a beat is
+  // taken only into room, it stays until routed, and a routed beat has exactly one target
+  `NHN_ASSERT(a_rready_registered, 1'b1 |=> m_axi_rready_o == ($past(r_count_next)
+                                   < RCountW'(RBeats)))
+  `NHN_ASSERT_NEVER(a_r_push_full, r_push && r_full)
+  `NHN_ASSERT(a_r_head_kept, r_valid && !r_pop |=> r_valid && $stable(r_head))
+  `NHN_ASSERT(a_r_one_target, $countones({r_take != '0, r_pop && r_to_buf, r_pop && r_to_io})
+              == int'(r_pop))
 
 endmodule
