@@ -39,8 +39,8 @@ Units
    * - ``nhn_rsp_in``, ``nhn_rsp_out``
      - RSP_IN buffers and credits, RSP_OUT by credit
    * - ``nhn_data_path``
-     - DAT_IN buffers, forwarding to DAT_OUT, R cut-through to agents and to
-       the I/O port, data buffer
+     - DAT_IN buffers, forwarding to DAT_OUT, R beat register and routing of
+       memory data to agents, the I/O port and the data buffer, data buffer
    * - ``nhn_atomic``, ``nhn_atomic_alu``
      - Operand store per data buffer, shared three-stage ALU, atomic CompData
    * - ``nhn_mem_port``
@@ -388,17 +388,43 @@ same cycle, because only one tracker is active per line and a tracker frees in
 the cycle after its write is taken. An assertion checks this on both lookup
 ports.
 
+Memory read data
+----------------
+
+Every R beat is written into a two-entry beat register before its ID is looked
+up. RREADY is a flop, set for the next cycle when the register will then have
+room, so it depends on no R input and on no route lookup. The route of the
+tracker named by the head beat's ID decides where the beat goes:
+
+* A beat for an agent is sent on the requester's DAT_OUT in the cycle it leaves
+  the head, straight from the beat register and past the port's flit register.
+  It needs a DAT_OUT credit and waits while the port sends a staged forward or
+  shows a flit loaded in the previous cycle.
+* A beat for a merge or an atomic is written into the data buffer. It waits while
+  the DAT_IN buffer stage writes the buffer.
+* A beat for an I/O read goes to the I/O port through the ``io_rdata`` register.
+  It waits while snooped data takes that register.
+
+The head blocks the beats behind it, and the register fills and drops RREADY
+after two beats. Because the beat register replaces the DAT_OUT flit register on
+this path, a read beat reaches the agent in the cycle after R, as a beat through
+the flit register would, and the miss path gains no cycle. The read completion
+to the tracker is sent in the cycle after the last beat leaves the head. The
+DAT_OUT valid and the fields taken from the route are driven through the route
+lookup from the head register, so they reach the ports from logic rather than
+from flops.
+
 Forwarded data
 --------------
 
 Forwarded data from DAT_IN is staged for one cycle in the registers of the DAT_IN
 buffer stage and then takes its DAT_OUT port ahead of memory data and atomic
-CompData. The DAT_IN arbiter offers a forward only when its port keeps a credit
-whatever that port sends in the choosing cycle: two or more credits, or one
-credit with no staged forward to the port, no atomic CompData for it, and no R
-beat offered. The choice thus does not wait for the R routing. Memory read data
-still cuts through from R to the DAT_OUT register, and RREADY for an agent is low
-while that agent's port has no credit or carries a staged forward.
+CompData. The forward and atomic CompData are loaded into the port's flit
+register and sent in the next cycle. The DAT_IN arbiter offers a forward only
+when its port keeps a credit whatever that port sends in the choosing cycle:
+two or more credits, or one credit with no staged forward to the port, no atomic
+CompData for it, and no beat in the R beat register. The choice thus does not
+wait for the R routing.
 
 Snoop filter storage
 --------------------
@@ -576,7 +602,7 @@ allocation to free.
      - acceptance to AR or snoop issue
      - 6 cycles (limit 6)
    * - Tracker time per streaming miss
-     - 5 to AR, 120 memory, 1 second beat, 1 DAT_OUT, 3 CompAck round trip, 1 free
+     - 5 to AR, 120 memory, 1 second beat, 1 R beat register, 3 CompAck round trip, 1 free
      - 131 cycles
    * - Eviction tracker time
      - SnpCleanInvalid out, clean response in, free

@@ -925,9 +925,14 @@ Memory port
    * - B error
      - ``ERR_MEM_WRITE`` is logged, nothing else changes
 
-Memory read data for an agent passes from R to the requester's DAT_OUT without
-buffering. RREADY is low while that DAT_OUT has no credit or is carrying another
-message. Beats of different IDs may interleave at R.
+Memory read data for an agent passes from R to the requester's DAT_OUT through
+a register of two beats, without a line buffer. A beat taken at R is sent on
+DAT_OUT in the next cycle at the earliest. The beats leave the register in R
+order, so a beat whose DAT_OUT has no credit or is carrying another message holds
+back the beats after it. RREADY is driven from a flop and never depends on the R
+inputs of the same cycle. It is high while the register can take another beat,
+so it goes low while two beats are held. It is low during reset and in the first
+cycle after it. Beats of different IDs may interleave at R.
 
 I/O-coherent port
 -----------------

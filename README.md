@@ -14,8 +14,8 @@ for the proofs only.
      v                   |              v            |              v         |
  +---------+      +-------------+  +--------+  +---------+     +--------------------+
  | ingress |----->| request     |->| snoop  |  | rsp_out |<-+  | data path          |
- | classes |      | pipeline    |  | issue/ |  +---------+  |  | forwarding, R cut- |
- | aging   |      | P0..P4      |  | collect|<-| rsp_in  |  |  | through, data      |
+ | classes |      | pipeline    |  | issue/ |  +---------+  |  | forwarding, R beat |
+ | aging   |      | P0..P4      |  | collect|<-| rsp_in  |  |  | register, data     |
  +---------+      | hazards     |  +--------+  +---------+  |  | buffers            |
                   |  +-------+  |      |           |        |  +--------------------+
                   |  | SF    |  |      v           v        |     |  ^        ^  |
@@ -307,12 +307,13 @@ Each line names what fails or is missing and why.
   endpoints, the grant reservation registers of nhn_ingress_grant, reached from a
   tracker's state through the request pipeline's P0 ready (`make synth`). The large
   build with the timing changes has not been measured. Before them it failed by
-  -2,405 ps at 17,358 endpoints. Two of its paths were not worked on: the R cut-through
-  routes a beat in its own cycle, so `m_axi_rid_i` reaches the atomic unit (-499 ps),
-  the DAT_OUT flit registers (-477 ps) and RREADY (-11 ps), and the P0 allocation path
-  from the tracker busy bits through the admission compare into every tracker entry
-  fails by -377 ps. Registering the R beat before the route lookup and registering
-  the allocation into the tracker entries are the proposed fixes.
+  -2,405 ps at 17,358 endpoints. In that run the R cut-through routed a beat in its
+  own cycle, so `m_axi_rid_i` reached the atomic unit (-499 ps), the DAT_OUT flit
+  registers (-477 ps) and RREADY (-11 ps). The R beat is now registered before the
+  route lookup and RREADY comes from a flop, but this has not been through `make
+  synth`. The P0 allocation path from the tracker busy bits through the admission
+  compare into every tracker entry fails by -377 ps, and registering the allocation
+  into the tracker entries is the proposed fix.
 - While the I/O port waits for a tracker it takes at most every other grant of its
   class, so an agent's grant bound inside a class grows from N to 2N grants of the
   class. The retry tests check the bound with the I/O port idle, and no test checks
