@@ -700,8 +700,7 @@ module nhn_data_path
   `NHN_ASSERT_ONEHOT0(a_dat_in_one_pop, in_pop)
   `NHN_ASSERT_NEVER(a_ram_write_clash, buf_we && r_pop && r_to_buf)
 
-  // R beat register: RREADY is the room left after the last cycle's transfers, a beat is
-  // taken only into room, it stays until routed, and a routed beat has exactly one target
+  // R beat register handshake
   `NHN_ASSERT(a_rready_registered, 1'b1 |=> m_axi_rready_o == ($past(r_count_next)
                                    < RCountW'(RBeats)))
   `NHN_ASSERT_NEVER(a_r_push_full, r_push && r_full)
