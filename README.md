@@ -314,11 +314,13 @@ Each line names what fails or is missing and why.
   synth`. The P0 allocation path from the tracker busy bits through the admission
   compare into every tracker entry fails by -377 ps, and registering the allocation
   into the tracker entries is the proposed fix.
-- `random_io_bp` seed 8 fails in the small build with 42 I/O bursts done against the
-  test's floor of 50. The number of bursts done in the fixed window follows the
-  random burst lengths more than the design's speed: this run moved 287 lines, more
-  than most passing seeds, and seeds 6 and 7 of seeds 1 to 11 also fall under the
-  floor. `io_bandwidth` gives its usual figures.
+- `random_io_bp` seed 8 fails in both builds, with 42 I/O bursts done in the small
+  build and 48 in the large build against the test's floor of 50. The number of
+  bursts done in the fixed window follows the random burst lengths: the small run
+  moved 287 lines, more than most passing seeds, and seeds 6 and 7 of seeds 1 to 11
+  also fall under the floor. In the large build seeds 1 to 7 and 9 to 11 complete 59
+  to 107 bursts, but seed 8 moves only 194 lines, and why was not examined.
+  `io_bandwidth` gives its usual figures in both builds.
 - While the I/O port waits for a tracker it takes at most every other grant of its
   class, so an agent's grant bound inside a class grows from N to 2N grants of the
   class. The retry tests check the bound with the I/O port idle, and no test checks
