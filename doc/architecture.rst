@@ -406,13 +406,12 @@ tracker named by the head beat's ID decides where the beat goes:
   It waits while snooped data takes that register.
 
 The head blocks the beats behind it, and the register fills and drops RREADY
-after two beats. Because the beat register replaces the DAT_OUT flit register on
-this path, a read beat reaches the agent in the cycle after R, as a beat through
-the flit register would, and the miss path gains no cycle. The read completion
-to the tracker is sent in the cycle after the last beat leaves the head. The
-DAT_OUT valid and the fields taken from the route are driven through the route
-lookup from the head register, so they reach the ports from logic rather than
-from flops.
+after two beats. The beat register takes the place of the DAT_OUT flit register
+on this path, so a read beat reaches its agent in the cycle after R. The read
+completion to the tracker is sent in the cycle after the last beat leaves the
+head. The DAT_OUT valid and the fields taken from the route are driven through
+the route lookup from the head register, so they reach the ports from logic
+rather than from flops.
 
 Forwarded data
 --------------
