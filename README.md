@@ -14,8 +14,8 @@ for the proofs only.
      v                   |              v            |              v         |
  +---------+      +-------------+  +--------+  +---------+     +--------------------+
  | ingress |----->| request     |->| snoop  |  | rsp_out |<-+  | data path          |
- | classes |      | pipeline    |  | issue/ |  +---------+  |  | forwarding, R cut- |
- | aging   |      | P0..P4      |  | collect|<-| rsp_in  |  |  | through, data      |
+ | classes |      | pipeline    |  | issue/ |  +---------+  |  | forwarding, R beat |
+ | aging   |      | P0..P4      |  | collect|<-| rsp_in  |  |  | register, data     |
  +---------+      | hazards     |  +--------+  +---------+  |  | buffers            |
                   |  +-------+  |      |           |        |  +--------------------+
                   |  | SF    |  |      v           v        |     |  ^        ^  |
@@ -414,6 +414,13 @@ Each line names what fails or is missing and why.
   from the tracker busy bits through the admission compare into every tracker entry
   fails by -377 ps. Registering the R beat before the route lookup and registering
   the allocation into the tracker entries are the proposed fixes.
+- `random_io_bp` seed 8 fails in both builds, with 42 I/O bursts done in the small
+  build and 48 in the large build against the test's floor of 50. The number of
+  bursts done in the fixed window follows the random burst lengths: the small run
+  moved 287 lines, more than most passing seeds, and seeds 6 and 7 of seeds 1 to 11
+  also fall under the floor. In the large build seeds 1 to 7 and 9 to 11 complete 59
+  to 107 bursts, but seed 8 moves only 194 lines, and why was not examined.
+  `io_bandwidth` gives its usual figures in both builds.
 - While the I/O port waits for a tracker it takes at most every other grant of its
   class, so an agent's grant bound inside a class grows from N to 2N grants of the
   class. `agent_bound_io_waiting` checks that bound while I/O reads wait in every
