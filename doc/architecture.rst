@@ -154,12 +154,11 @@ in the cycle they are taken.
 
 Snoops decided at P4 go to the SNP ports in the P4 cycle. A deferred snoop (a
 victim or request that waited for a data buffer) is stored in the snoop unit
-and issued from there. Each agent's SNP port picks among the trackers whose
-snoop waits for that agent through the same registered issue stage, so the SNP
-flit leaves from a register. The P4 snoop goes straight out only in a cycle
-when no stored snoop is offered to that agent, and otherwise is stored like a
-deferred one. Snoops to one agent may leave in any order, because two live
-snoops are never for the same line.
+and issued from there, as described under the snoop unit below. The P4 snoop
+goes straight out only in a cycle when the agent's port holds no stored snoop
+and has a credit, and otherwise is stored like a deferred one. Snoops to one
+agent may leave in any order, because two live snoops are never for the same
+line.
 
 Second request from one agent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -399,6 +398,67 @@ credit with no staged forward to the port, no atomic CompData for it, and no R
 beat offered. The choice thus does not wait for the R routing. Memory read data
 still cuts through from R to the DAT_OUT register, and RREADY for an agent is low
 while that agent's port has no credit or carries a staged forward.
+
+Snoop unit
+----------
+
+The snoop unit keeps one payload per tracker, written when the tracker's snoop
+request is taken: the opcode, the line, the forwarding agent and transaction,
+and a forward bit per agent. The state of every snoop is held in two matrices of
+trackers by agents. A pending bit marks a target whose snoop has not yet been
+handed to its port, and an owed bit marks a target whose response is still due.
+The owed bits of a tracker are also its busy flag, so the payload needs no reset.
+
+Stored snoops leave through one round-robin arbiter over the trackers. It picks
+one tracker per cycle among those with a pending bit for an agent whose port is
+free, that is, holds no snoop or sends the one it holds in this cycle. The
+payload of that tracker is read once and loaded into the holding register of
+every free port it waits for, and those pending bits clear. Each port keeps its
+one held snoop until it has an SNP credit, so the SNP flit leaves from a
+register. A stored multicast therefore leaves to all its free ports in the same
+cycle, and stored snoops of different trackers leave at one tracker per cycle in
+total, which is the rate at which the unit takes requests. A tracker waits in
+the arbiter for at most one round over the trackers once one of its ports is
+free. The unloaded latency is unchanged, because a filter hit leaves from P4.
+
+Responses arrive on the four RSP_IN lanes, and lane k carries only the agents
+whose index is k modulo 4. Each lane decodes its tracker index once and looks up
+the pending and owed bits of its own agents only. A response is accepted when
+it is owed, not pending and not waiting in its agent's port register, and its
+owed bit then clears through the decoded tracker and agent. Any other response
+is a protocol error. The line of an error report is read from the payload in
+the following cycle, from the registered tracker index, which is safe because a
+tracker that owes responses takes no new snoop.
+
+.. list-table:: Snoop unit storage and selection
+   :header-rows: 1
+
+   * - Structure
+     - Large
+     - Small
+   * - Payload store (trackers x bits)
+     - 64 x 69
+     - 16 x 55
+   * - Pending and owed matrices
+     - 2 x 64 x 16
+     - 2 x 16 x 4
+   * - Port holding registers (flit, valid, credit count)
+     - 16 x 65
+     - 4 x 61
+   * - Round-robin arbiters over the trackers
+     - 1
+     - 1
+   * - Payload reads over all trackers
+     - 1 (53 bits and a forward bit per agent)
+     - 1 (51 bits and a forward bit per agent)
+   * - Lookup per response lane (trackers x agents)
+     - 64 x 4
+     - 16 x 1
+
+No structure is repeated per agent over the payload of every tracker. Beyond the
+storage, the logic that grows with trackers times agents is a few gates per bit
+of the two matrices (the arbiter requests, the load and forward selection, and
+the response update).
 
 Snoop filter storage
 --------------------

@@ -34,6 +34,24 @@ module nhn_snoop
     output err_num_t                      err_num_o
 );
 
+  localparam int unsigned LaneMembers = (NumAgents + RspLanes - 1) / RspLanes;
+  localparam int unsigned MemberW = (LaneMembers > 1) ? $clog2(LaneMembers) : 1;
+  localparam int unsigned LaneShift = $clog2(RspLanes);
+  localparam int unsigned TrkLoW = TrkW / 2;
+  localparam int unsigned TrkHiW = TrkW - TrkLoW;
+  localparam int unsigned OpW = $bits(snp_op_e);
+
+  // tracker index to one-hot, through two predecoded halves
+  function automatic trk_mask_t trk_decode(trk_t trk);
+    logic [2**TrkLoW-1:0] low;
+    logic [2**TrkHiW-1:0] high;
+    low  = (2 ** TrkLoW)'(1) << trk[TrkLoW-1:0];
+    high = (2 ** TrkHiW)'(1) << trk[TrkW-1:TrkLoW];
+    for (int unsigned trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin
+      trk_decode[trk_idx] = high[trk_idx>>TrkLoW] && low[trk_idx%(2**TrkLoW)];
+    end
+  endfunction
+
   // per-tracker snoop state
   agent_mask_t [NumTrackers-1:0] issue_q;
   agent_mask_t [NumTrackers-1:0] issue_d;
@@ -59,18 +77,35 @@ module nhn_snoop
   agent_mask_t                   p4_targets;
   trk_mask_t                     in_take;
 
-  // issue per agent
+  // stored snoop pick and load
   trk_mask_t   [  NumAgents-1:0] pending;
   trk_mask_t   [  NumAgents-1:0] fwd_column;
-  trk_mask_t   [  NumAgents-1:0] issued;
+  agent_mask_t                   port_free;
+  trk_mask_t                     stored_want;
+  trk_mask_t                     stored_gnt;
+  trk_t                          stored_trk;
+  logic                          stored_valid;
+  logic        [        OpW-1:0] stored_op;
+  line_t                         stored_line;
+  agent_t                        stored_fwd_agent;
+  txn_t                          stored_fwd_txn;
+  agent_mask_t                   load;
+  snp_flit_t   [  NumAgents-1:0] load_flit;
+
+  // issue per agent
+  agent_mask_t                   held_valid;
+  trk_t        [  NumAgents-1:0] held_trk;
   agent_mask_t                   bypass_valid;
   agent_mask_t                   bypass_taken;
   snp_flit_t   [  NumAgents-1:0] bypass_flit;
 
   // response collection
+  trk_mask_t   [   RspLanes-1:0] lane_trk;
   logic        [   RspLanes-1:0] lane_ok;
   logic        [   RspLanes-1:0] lane_bad;
   logic        [   RspLanes-1:0] lane_idle;
+  trk_mask_t                     trk_idle;
+  agent_mask_t                   agent_hit;
   agent_mask_t [NumTrackers-1:0] answered;
   snp_sum_t    [NumTrackers-1:0] answered_sum;
 
@@ -78,6 +113,10 @@ module nhn_snoop
   logic                          err_valid_d;
   err_t                          err_q;
   err_t                          err_d;
+  trk_t                          err_trk_q;
+  trk_t                          err_trk_d;
+  logic                          err_busy_q;
+  logic                          err_busy_d;
 
   // select the request
   assign trk_snp_ready_o = !p4_snp_valid_i;
@@ -86,9 +125,39 @@ module nhn_snoop
   assign in_targets = in_req.targets & connected_i;
   assign in_fwd = in_req.fwd & in_targets;
   assign p4_targets = p4_snp_i.targets & connected_i;
+  assign in_take = in_valid ? trk_decode(in_req.trk) : '0;
 
-  for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_take
-    assign in_take[trk_idx] = in_valid && (in_req.trk == trk_t'(trk_idx));
+  // stored snoop pick
+  for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_want
+    assign stored_want[trk_idx] = ((issue_q[trk_idx] & port_free) != '0);
+  end
+
+  // One tracker is chosen per cycle over all agents, and its payload is read once and loaded
+  // into every free port that it still waits for. Stored snoops are rare, so a shared read is
+  // enough, and a multicast still leaves to all its free ports together.
+  nhn_rr_arb #(
+      .Width(NumTrackers)
+  ) u_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (stored_want),
+      .advance_i(1'b1),
+      .gnt_o    (stored_gnt),
+      .idx_o    (stored_trk),
+      .valid_o  (stored_valid)
+  );
+
+  always_comb begin
+    stored_op = '0;
+    stored_line = '0;
+    stored_fwd_agent = '0;
+    stored_fwd_txn = '0;
+    for (int unsigned trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin
+      stored_op = stored_op | (op_q[trk_idx] & {OpW{stored_gnt[trk_idx]}});
+      stored_line = stored_line | (line_q[trk_idx] & {LineW{stored_gnt[trk_idx]}});
+      stored_fwd_agent = stored_fwd_agent | (fwd_agent_q[trk_idx] & {AgentW{stored_gnt[trk_idx]}});
+      stored_fwd_txn = stored_fwd_txn | (fwd_txn_q[trk_idx] & {TxnW{stored_gnt[trk_idx]}});
+    end
   end
 
   // issue ports
@@ -96,6 +165,18 @@ module nhn_snoop
     for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_column
       assign pending[agent_idx][trk_idx] = issue_q[trk_idx][agent_idx];
       assign fwd_column[agent_idx][trk_idx] = fwd_q[trk_idx][agent_idx];
+    end
+
+    assign load[agent_idx] = port_free[agent_idx] && ((pending[agent_idx] & stored_gnt) != '0);
+
+    always_comb begin
+      load_flit[agent_idx] = '0;
+      load_flit[agent_idx].opcode = snp_op_e'(stored_op);
+      load_flit[agent_idx].fwd = ((fwd_column[agent_idx] & stored_gnt) != '0);
+      load_flit[agent_idx].line = stored_line;
+      load_flit[agent_idx].trk = stored_trk;
+      load_flit[agent_idx].fwd_agent = stored_fwd_agent;
+      load_flit[agent_idx].fwd_txn_id = stored_fwd_txn;
     end
 
     // Only the P4 snoop goes straight to the port. A deferred snoop from the trackers is stored
@@ -117,13 +198,11 @@ module nhn_snoop
         .rst_ni        (rst_ni),
         .connected_i   (port_connected_i[agent_idx]),
         .credit_i      (snp_credit_i[agent_idx]),
-        .pending_i     (pending[agent_idx]),
-        .fwd_i         (fwd_column[agent_idx]),
-        .op_i          (op_q),
-        .line_i        (line_q),
-        .fwd_agent_i   (fwd_agent_q),
-        .fwd_txn_i     (fwd_txn_q),
-        .issued_o      (issued[agent_idx]),
+        .free_o        (port_free[agent_idx]),
+        .load_i        (load[agent_idx]),
+        .load_flit_i   (load_flit[agent_idx]),
+        .held_valid_o  (held_valid[agent_idx]),
+        .held_trk_o    (held_trk[agent_idx]),
         .bypass_valid_i(bypass_valid[agent_idx]),
         .bypass_flit_i (bypass_flit[agent_idx]),
         .bypass_taken_o(bypass_taken[agent_idx]),
@@ -133,24 +212,74 @@ module nhn_snoop
   end
 
   // check each response lane
-  always_comb begin
-    for (int unsigned lane = 0; lane < RspLanes; lane++) begin
-      lane_ok[lane] = rsp_valid_i[lane] &&
-          answer_q[rsp_lane_i[lane].flit.trk][rsp_lane_i[lane].agent] &&
-          !issue_q[rsp_lane_i[lane].flit.trk][rsp_lane_i[lane].agent];
-      lane_bad[lane] = rsp_valid_i[lane] && !lane_ok[lane];
-      lane_idle[lane] = (answer_q[rsp_lane_i[lane].flit.trk] == '0);
+  for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_idle
+    assign trk_idle[trk_idx] = (answer_q[trk_idx] == '0);
+  end
+
+  // Lane k carries only the agents whose index is k modulo RspLanes, so each lane looks up
+  // the snoop state of those agents alone.
+  for (genvar lane = 0; lane < RspLanes; lane++) begin : g_lane
+    logic [NumTrackers-1:0][LaneMembers-1:0] answer_view;
+    logic [NumTrackers-1:0][LaneMembers-1:0] issue_view;
+    logic [LaneMembers-1:0]                  member_held;
+    trk_t [LaneMembers-1:0]                  member_trk;
+    logic [MemberW-1:0]                      member;
+    trk_t                                    trk;
+    logic                                    held;
+
+    for (genvar slot = 0; slot < LaneMembers; slot++) begin : g_member
+      localparam int unsigned Agent = lane + slot * RspLanes;
+
+      if (Agent < NumAgents) begin : g_agent
+        for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_view
+          assign answer_view[trk_idx][slot] = answer_q[trk_idx][Agent];
+          assign issue_view[trk_idx][slot] = issue_q[trk_idx][Agent];
+        end
+        assign member_held[slot] = held_valid[Agent];
+        assign member_trk[slot] = held_trk[Agent];
+      end else begin : g_none
+        for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_view
+          assign answer_view[trk_idx][slot] = 1'b0;
+          assign issue_view[trk_idx][slot] = 1'b0;
+        end
+        assign member_held[slot] = 1'b0;
+        assign member_trk[slot] = '0;
+      end
     end
+
+    if (LaneMembers > 1) begin : g_members
+      assign member = MemberW'(rsp_lane_i[lane].agent >> LaneShift);
+    end else begin : g_single
+      assign member = '0;
+    end
+    assign trk = rsp_lane_i[lane].flit.trk;
+    assign held = member_held[member] && (member_trk[member] == trk);
+    assign lane_trk[lane] = trk_decode(trk);
+
+    assign lane_ok[lane] = rsp_valid_i[lane] && answer_view[trk][member] &&
+        !issue_view[trk][member] && !held;
+    assign lane_bad[lane] = rsp_valid_i[lane] && !lane_ok[lane];
+    assign lane_idle[lane] = trk_idle[trk];
+
+    `NHN_ASSERT(a_snp_lane_agent,
+                !rsp_valid_i[lane] || (int'(rsp_lane_i[lane].agent) % RspLanes == lane))
   end
 
   // responses per tracker
+  for (genvar agent_idx = 0; agent_idx < NumAgents; agent_idx++) begin : g_hit
+    assign agent_hit[agent_idx] = lane_ok[agent_idx%RspLanes] &&
+        (rsp_lane_i[agent_idx%RspLanes].agent == agent_t'(agent_idx));
+  end
+
   always_comb begin
     for (int unsigned trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin
-      answered[trk_idx] = '0;
+      for (int unsigned agent_idx = 0; agent_idx < NumAgents; agent_idx++) begin
+        answered[trk_idx][agent_idx] = agent_hit[agent_idx] &&
+            lane_trk[agent_idx%RspLanes][trk_idx];
+      end
       answered_sum[trk_idx] = '0;
       for (int unsigned lane = 0; lane < RspLanes; lane++) begin
-        if (lane_ok[lane] && (rsp_lane_i[lane].flit.trk == trk_t'(trk_idx))) begin
-          answered[trk_idx] = answered[trk_idx] | agent_onehot(rsp_lane_i[lane].agent);
+        if (lane_ok[lane] && lane_trk[lane][trk_idx]) begin
           answered_sum[trk_idx].fwded = answered_sum[trk_idx].fwded | rsp_lane_i[lane].flit.fwded;
           answered_sum[trk_idx].data_home = answered_sum[trk_idx].data_home |
               rsp_lane_i[lane].flit.data_home;
@@ -169,9 +298,7 @@ module nhn_snoop
         sum_d[trk_idx] = '0;
         done_d[trk_idx] = (in_targets == '0);
       end else begin
-        for (int unsigned agent_idx = 0; agent_idx < NumAgents; agent_idx++) begin
-          issue_d[trk_idx][agent_idx] = issue_q[trk_idx][agent_idx] && !issued[agent_idx][trk_idx];
-        end
+        issue_d[trk_idx] = issue_q[trk_idx] & ~(port_free & {NumAgents{stored_gnt[trk_idx]}});
         answer_d[trk_idx] = answer_q[trk_idx] & ~answered[trk_idx];
         sum_d[trk_idx] = sum_q[trk_idx] | answered_sum[trk_idx];
         done_d[trk_idx] = (answer_q[trk_idx] != '0) && (answer_d[trk_idx] == '0);
@@ -220,12 +347,15 @@ module nhn_snoop
   always_comb begin
     err_valid_d = 1'b0;
     err_d = '0;
+    err_trk_d = '0;
+    err_busy_d = 1'b0;
     for (int lane = RspLanes - 1; lane >= 0; lane--) begin
       if (lane_bad[lane]) begin
         err_valid_d = 1'b1;
         err_d.kind  = lane_idle[lane] ? ERR_IDLE_TRK : ERR_NOT_SNOOPED;
         err_d.src   = src_t'(rsp_lane_i[lane].agent);
-        err_d.addr  = lane_idle[lane] ? '0 : {line_q[rsp_lane_i[lane].flit.trk], LineOffW'(0)};
+        err_trk_d   = rsp_lane_i[lane].flit.trk;
+        err_busy_d  = !lane_idle[lane];
       end
     end
   end
@@ -234,14 +364,24 @@ module nhn_snoop
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
       err_q <= '0;
+      err_trk_q <= '0;
+      err_busy_q <= 1'b0;
     end else begin
       err_valid_q <= err_valid_d;
       err_q <= err_d;
+      err_trk_q <= err_trk_d;
+      err_busy_q <= err_busy_d;
     end
   end
 
+  // The line is read a cycle after the bad response, from the registered tracker index. A
+  // tracker that owes responses takes no new snoop, so its line is still the one snooped.
+  always_comb begin
+    err_o = err_q;
+    err_o.addr = err_busy_q ? {line_q[err_trk_q], LineOffW'(0)} : '0;
+  end
+
   assign err_valid_o = err_valid_q;
-  assign err_o = err_q;
 
   // every bad lane is counted
   err_num_t err_num_q;
@@ -265,6 +405,13 @@ module nhn_snoop
     `NHN_ASSERT_NEVER(a_snp_request_while_busy, in_take[trk_idx] && (answer_q[trk_idx] != '0))
   end
 
+  for (genvar agent_idx = 0; agent_idx < NumAgents; agent_idx++) begin : g_agent_check
+    `NHN_ASSERT_NEVER(a_snp_held_pending,
+                      held_valid[agent_idx] && pending[agent_idx][held_trk[agent_idx]])
+    `NHN_ASSERT_NEVER(a_snp_held_unowed,
+                      held_valid[agent_idx] && !answer_q[held_trk[agent_idx]][agent_idx])
+  end
+
   for (genvar lane = 0; lane < RspLanes; lane++) begin : g_lane_check
     for (genvar other = lane + 1; other < RspLanes; other++) begin : g_pair
       `NHN_ASSERT_NEVER(a_snp_lanes_distinct_agents,
@@ -280,6 +427,8 @@ module nhn_snoop
   `NHN_ASSERT(a_snp_trk_fwd_within_targets,
               !trk_snp_valid_i || ((trk_snp_i.fwd & ~trk_snp_i.targets) == '0))
   `NHN_ASSERT(a_snp_bypass_only_offered, (bypass_taken & ~bypass_valid) == '0)
+  `NHN_ASSERT(a_snp_pick_valid, stored_valid == (stored_want != '0))
+  `NHN_ASSERT_ONEHOT0(a_snp_pick_onehot, stored_gnt)
   `NHN_ASSERT_KNOWN(a_snp_done_known, snp_done_o)
 
 endmodule

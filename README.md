@@ -194,9 +194,11 @@ small build. The line slots bound it (see the known issues).
 
 dv/mutants.tsv holds rows M01 to M45. M04 and M08 left the table because the atomic unit
 rewrote their lines, and M14 because the way pin hand-over in nhn_trackers that it named
-was replaced by a pin that lasts through the tracker's free cycle. M31 to M35 (control
-unit), M36 to M41 (I/O port) and M42 to M45 (atomic unit) were drawn with
-scripts/mutants_draw.py from each unit's own files once its tests passed. 40 rows are
+was replaced by a pin that lasts through the tracker's free cycle. M25 left it because
+the snoop unit's response check no longer indexes the owed bits by the full agent number,
+only by the agents of the response's own lane. M31 to M35 (control unit), M36 to M41
+(I/O port) and M42 to M45 (atomic unit) were drawn with scripts/mutants_draw.py from each
+unit's own files once its tests passed. 39 rows are
 killed by their named tests and run in CI (`make mutants MUTANTS_ARGS=--ci`), most of
 them in the small build. M07 and M45 are waived as equivalent with the reason in the
 table. `make formal` passes: the bounded proof
