@@ -140,15 +140,18 @@ module nhn_rsp_in
       assign ack_valid_o[lane] = 1'b0;
       assign lane_o[lane] = '0;
     end else begin : g_used
-      logic   [ Members-1:0] request;
-      logic   [ Members-1:0] grant;
-      logic   [LaneIdxW-1:0] member;
-      logic                  lane_valid;
-      agent_t                lane_agent;
+      logic       [ Members-1:0] request;
+      logic       [ Members-1:0] grant;
+      logic       [LaneIdxW-1:0] member;
+      logic                      lane_valid;
+      agent_t                    lane_agent;
+      rspi_flit_t [ Members-1:0] member_flit;
+      rspi_flit_t                lane_flit;
 
       for (genvar slot = 0; slot < Members; slot++) begin : g_member
         assign request[slot] = !buffer_empty[lane+slot*RspLanes];
         assign pop[lane+slot*RspLanes] = grant[slot];
+        assign member_flit[slot] = buffer_flit[lane+slot*RspLanes];
       end
 
       if (Members == 1) begin : g_single
@@ -175,10 +178,10 @@ module nhn_rsp_in
 
       assign lane_agent = agent_t'(lane + RspLanes * member);
       assign lane_o[lane].agent = lane_agent;
-      assign lane_o[lane].flit = buffer_flit[lane_agent];
-      assign snp_rsp_valid_o[lane] = lane_valid &&
-          (buffer_flit[lane_agent].opcode == RSPI_SNP_RESP);
-      assign ack_valid_o[lane] = lane_valid && (buffer_flit[lane_agent].opcode == RSPI_COMP_ACK);
+      assign lane_flit = member_flit[member];
+      assign lane_o[lane].flit = lane_flit;
+      assign snp_rsp_valid_o[lane] = lane_valid && (lane_flit.opcode == RSPI_SNP_RESP);
+      assign ack_valid_o[lane] = lane_valid && (lane_flit.opcode == RSPI_COMP_ACK);
 
       `NHN_ASSERT_ONEHOT0(a_rspi_lane_grant_onehot, grant)
       `NHN_ASSERT_NEVER(a_rspi_lane_both, snp_rsp_valid_o[lane] && ack_valid_o[lane])

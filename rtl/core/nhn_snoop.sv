@@ -133,8 +133,8 @@ module nhn_snoop
   end
 
   // One tracker is chosen per cycle over all agents, and its payload is read once and loaded
-  // into every free port that it still waits for. Stored snoops are rare, so a shared read is
-  // enough, and a multicast still leaves to all its free ports together.
+  // into every free port that it still waits for, so a stored multicast leaves together. The
+  // unit takes at most one request per cycle, so one read per cycle keeps up with it.
   nhn_rr_arb #(
       .Width(NumTrackers)
   ) u_pick (
@@ -223,7 +223,7 @@ module nhn_snoop
     logic [NumTrackers-1:0][LaneMembers-1:0] issue_view;
     logic [LaneMembers-1:0]                  member_held;
     trk_t [LaneMembers-1:0]                  member_trk;
-    logic [MemberW-1:0]                      member;
+    logic [    MemberW-1:0]                  member;
     trk_t                                    trk;
     logic                                    held;
 
@@ -233,17 +233,17 @@ module nhn_snoop
       if (Agent < NumAgents) begin : g_agent
         for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_view
           assign answer_view[trk_idx][slot] = answer_q[trk_idx][Agent];
-          assign issue_view[trk_idx][slot] = issue_q[trk_idx][Agent];
+          assign issue_view[trk_idx][slot]  = issue_q[trk_idx][Agent];
         end
         assign member_held[slot] = held_valid[Agent];
-        assign member_trk[slot] = held_trk[Agent];
+        assign member_trk[slot]  = held_trk[Agent];
       end else begin : g_none
         for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_view
           assign answer_view[trk_idx][slot] = 1'b0;
-          assign issue_view[trk_idx][slot] = 1'b0;
+          assign issue_view[trk_idx][slot]  = 1'b0;
         end
         assign member_held[slot] = 1'b0;
-        assign member_trk[slot] = '0;
+        assign member_trk[slot]  = '0;
       end
     end
 
@@ -298,7 +298,7 @@ module nhn_snoop
         sum_d[trk_idx] = '0;
         done_d[trk_idx] = (in_targets == '0);
       end else begin
-        issue_d[trk_idx] = issue_q[trk_idx] & ~(port_free & {NumAgents{stored_gnt[trk_idx]}});
+        issue_d[trk_idx] = stored_gnt[trk_idx] ? (issue_q[trk_idx] & ~port_free) : issue_q[trk_idx];
         answer_d[trk_idx] = answer_q[trk_idx] & ~answered[trk_idx];
         sum_d[trk_idx] = sum_q[trk_idx] | answered_sum[trk_idx];
         done_d[trk_idx] = (answer_q[trk_idx] != '0) && (answer_d[trk_idx] == '0);
