@@ -928,6 +928,64 @@ package nhn_tb_test_pkg;
       finish_traffic();
     endtask
 
+    // multicast snoops wait in the home while their targets have no SNP credit, then each
+    // target gets each of them once as its credits return at different times
+    task test_snp_stored_multicast();
+      nhn_tb_txn txn;
+      nhn_tb_txn writes[$];
+      line_t lines[$];
+      int sharers[$];
+      int seen[16][NumAgents];
+      int unsigned count = env.agents[0].snp_slots + 6;
+      int writer = 0;
+      wait_init();
+
+      for (int a = 1; a < NumAgents && a < 8; a++) sharers.push_back(a);
+      for (int unsigned k = 0; k < count; k++) begin
+        lines.push_back(line_at(40 + k, 7));
+        foreach (sharers[i]) run(sharers[i], REQ_READ_SHARED, lines[k], txn);
+      end
+
+      // more snoops per sharer than it has credits
+      foreach (sharers[i]) env.agents[sharers[i]].hold_snp = 1;
+      foreach (lines[k]) foreach (sharers[i])
+        seen[k][sharers[i]] = env.agents[sharers[i]].snoops_seen(lines[k]);
+      foreach (lines[k]) writes.push_back(issue(writer, REQ_READ_UNIQUE, lines[k]));
+      foreach (writes[k]) wait_sent(writes[k]);
+      wait_cycles(200);
+      foreach (sharers[i]) begin
+        int arrived = 0;
+        foreach (lines[k])
+          arrived += env.agents[sharers[i]].snoops_seen(lines[k]) - seen[k][sharers[i]];
+        if (arrived != int'(env.agents[0].snp_slots))
+          fail($sformatf("agent %0d got %0d snoops without returning a credit, expected %0d",
+                         sharers[i], arrived, env.agents[0].snp_slots));
+      end
+
+      // the first half of the sharers together, then the others one at a time
+      foreach (sharers[i]) if (i < sharers.size() / 2) env.agents[sharers[i]].hold_snp = 0;
+      foreach (sharers[i]) begin
+        if (i >= sharers.size() / 2) begin
+          wait_cycles(40);
+          env.agents[sharers[i]].hold_snp = 0;
+        end
+      end
+
+      foreach (writes[k]) wait_done(writes[k]);
+      foreach (lines[k]) begin
+        foreach (sharers[i]) begin
+          int fresh = env.agents[sharers[i]].snoops_seen(lines[k]) - seen[k][sharers[i]];
+          if (fresh != 1)
+            fail($sformatf("agent %0d got %0d snoops for line %h, expected one", sharers[i],
+                           fresh, lines[k]));
+        end
+        if (writes[k].data != env.model.value(lines[k]))
+          fail($sformatf("ReadUnique of line %h did not receive the latest data", lines[k]));
+        expect_state(writer, lines[k], writes[k].grant, "ReadUnique after stored snoops");
+      end
+      finish_traffic();
+    endtask
+
     // design review R1: CleanUnique must not trust a vector bit set through another agent
     task test_r1_clean_unique();
       nhn_tb_txn txn;
@@ -2472,6 +2530,7 @@ package nhn_tb_test_pkg;
         "crossing": test_crossing();
         "victim_pinned": test_victim_pinned();
         "all_pinned": test_all_pinned();
+        "snp_stored_multicast": test_snp_stored_multicast();
         "r1_clean_unique": test_r1_clean_unique();
         "r2_late_response": test_r2_late_response();
         "r4_clean_shared": test_r4_clean_shared();
