@@ -417,9 +417,10 @@ every free port it waits for, and those pending bits clear. Each port keeps its
 one held snoop until it has an SNP credit, so the SNP flit leaves from a
 register. A stored multicast therefore leaves to all its free ports in the same
 cycle, and stored snoops of different trackers leave at one tracker per cycle in
-total, which is the rate at which the unit takes requests. A tracker waits in
-the arbiter for at most one round over the trackers once one of its ports is
-free. The unloaded latency is unchanged, because a filter hit leaves from P4.
+total, which is the rate at which the unit takes requests. While a tracker
+keeps a free port, the round robin reaches it within one round over the
+trackers. The latency of a filter hit does not depend on this path, because its
+snoop leaves from P4.
 
 Responses arrive on the four RSP_IN lanes, and lane k carries only the agents
 whose index is k modulo 4. Each lane decodes its tracker index once and looks up
