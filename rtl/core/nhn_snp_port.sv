@@ -27,21 +27,32 @@ module nhn_snp_port
   logic      [CreditW-1:0] credit_d;
   logic                    has_credit;
   logic                    held_valid_q;
+  logic                    held_valid_d;
   snp_flit_t               held_flit_q;
+  logic                    free_q;
+  logic                    free_d;
 
   assign has_credit = (credit_q != '0);
 
   // The stored snoop waits here for a credit, so the SNP flit leaves from a register. The
   // register can be loaded again in the cycle it sends.
-  assign free_o = !held_valid_q || has_credit;
+  assign held_valid_d = load_i || (held_valid_q && !has_credit);
+
+  // free_q is registered from the next state, so that the snoop unit's pick over every tracker
+  // starts at a flop
+  assign free_d = !held_valid_d || (credit_d != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_valid_q <= 1'b0;
+      free_q <= 1'b1;
     end else begin
-      held_valid_q <= load_i || (held_valid_q && !has_credit);
+      held_valid_q <= held_valid_d;
+      free_q <= free_d;
     end
   end
+
+  assign free_o = free_q;
 
   // flit is not reset because held_valid_q marks it
   always_ff @(posedge clk_i) begin
@@ -81,6 +92,7 @@ module nhn_snp_port
                     connected_i && credit_i && !snp_valid_o && (credit_q == '1))
   `NHN_ASSERT_NEVER(a_snp_send_without_credit, snp_valid_o && !has_credit)
   `NHN_ASSERT_NEVER(a_snp_load_busy, load_i && !free_o)
+  `NHN_ASSERT(a_snp_free_exact, free_q == (!held_valid_q || has_credit))
   `NHN_ASSERT_KNOWN(a_snp_valid_known, snp_valid_o)
 
 endmodule
