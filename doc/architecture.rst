@@ -443,9 +443,9 @@ tracker that owes responses takes no new snoop.
    * - Pending and owed matrices
      - 2 x 64 x 16
      - 2 x 16 x 4
-   * - Port holding registers (flit, valid, credit count)
-     - 16 x 65
-     - 4 x 61
+   * - Port registers (held flit, valid, free flag, credit count)
+     - 16 x 66
+     - 4 x 62
    * - Round-robin arbiters over the trackers
      - 1
      - 1
