@@ -315,6 +315,12 @@ Each line names what fails or is missing and why.
   from the tracker busy bits through the admission compare into every tracker entry
   fails by -377 ps. Registering the R beat before the route lookup and registering
   the allocation into the tracker entries are the proposed fixes.
+- The snoop unit's stored snoop pick (the SNP ports' free flags, one round robin over
+  64 trackers and its mask update) has not been timed by `make synth`. A unit-level
+  estimate before placement, with plain Yosys ABC mapping and the flow's buffering,
+  put it 18 to 131 ps short of 2.22 ns in the large build, where the former per-port
+  pick had 210 ps of slack in the same estimate. Registering the pick's requests is
+  the proposed fix if the flow confirms it, because a filter hit does not use this path.
 - While the I/O port waits for a tracker it takes at most every other grant of its
   class, so an agent's grant bound inside a class grows from N to 2N grants of the
   class. The retry tests check the bound with the I/O port idle, and no test checks
