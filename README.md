@@ -205,9 +205,11 @@ small build. The line slots bound it (see the known issues).
 
 dv/mutants.tsv holds rows M01 to M45. M04 and M08 left the table because the atomic unit
 rewrote their lines, and M14 because the way pin hand-over in nhn_trackers that it named
-was replaced by a pin that lasts through the tracker's free cycle. M31 to M35 (control
-unit), M36 to M41 (I/O port) and M42 to M45 (atomic unit) were drawn with
-scripts/mutants_draw.py from each unit's own files once its tests passed. 40 rows are
+was replaced by a pin that lasts through the tracker's free cycle. M25 left it because
+the snoop unit's response check no longer indexes the owed bits by the full agent number,
+only by the agents of the response's own lane. M31 to M35 (control unit), M36 to M41
+(I/O port) and M42 to M45 (atomic unit) were drawn with scripts/mutants_draw.py from each
+unit's own files once its tests passed. 39 rows are
 killed by their named tests and run in CI (`make mutants MUTANTS_ARGS=--ci`), most of
 them in the small build. M07 and M45 are waived as equivalent with the reason in the
 table. `make formal` passes: the bounded proof
@@ -421,6 +423,12 @@ Each line names what fails or is missing and why.
   also fall under the floor. In the large build seeds 1 to 7 and 9 to 11 complete 59
   to 107 bursts, but seed 8 moves only 194 lines, and why was not examined.
   `io_bandwidth` gives its usual figures in both builds.
+- The snoop unit's stored snoop pick (the SNP ports' free flags, one round robin over
+  64 trackers and its mask update) has not been timed by `make synth`. A unit-level
+  estimate before placement, with plain Yosys ABC mapping and the flow's buffering,
+  put it 18 to 131 ps short of 2.22 ns in the large build, where the former per-port
+  pick had 210 ps of slack in the same estimate. Registering the pick's requests is
+  the proposed fix if the flow confirms it, because a filter hit does not use this path.
 - While the I/O port waits for a tracker it takes at most every other grant of its
   class, so an agent's grant bound inside a class grows from N to 2N grants of the
   class. `agent_bound_io_waiting` checks that bound while I/O reads wait in every
