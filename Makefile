@@ -111,7 +111,8 @@ synth:
 	  $(SYNTH_FLOW) NHN_BUILD=$$build NHN_TIMING_REPORT=$$report RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
 	    run >$$log-timing.log 2>&1 \
 	    || { echo "FAIL synth $$build: timing, see $$log-timing.log"; failed=1; continue; }; \
-	  python3 scripts/synth_report.py $$build rtl/cfg/$$build/nhn_cfg_pkg.sv $$report || failed=1; \
+	  python3 scripts/synth_report.py $$build rtl/cfg/$$build/nhn_cfg_pkg.sv $$report \
+	    $(SYNTH_WORK)/reports/asap7/nhn_$$build/base/synth_stat.txt || failed=1; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "synth failed"; exit 1; fi
 

@@ -15,6 +15,31 @@ def config_value(text, name):
     return int(found.group(1))
 
 
+def unit_areas(stat_path):
+    # cells, standard-cell area and flop area summed over every module below each top-level unit
+    units = {}
+    for block in stat_path.read_text().split("\n=== ")[1:]:
+        name = block.split(" ===", 1)[0]
+        if "$" not in name:
+            continue
+        parts = name.split("$", 1)[1].split(".")
+        unit = parts[1] if len(parts) > 1 else "top"
+        cells = re.search(r"^\s+(\d+)\s+\S+\s+cells$", block, re.M)
+        area = re.search(r"Chip area for module '[^']*': ([0-9.]+)", block)
+        flops = re.search(r"used for sequential elements: ([0-9.]+)", block)
+        if not cells or not area:
+            sys.exit(f"FAIL synth: no cell count or area for {name} in {stat_path}")
+        macro_area = sum(float(value) for value in
+                         re.findall(r"^\s+\d+\s+([0-9.E+]+)\s+fake\w+$", block, re.M))
+        total = units.setdefault(unit, [0, 0.0, 0.0])
+        total[0] += int(cells.group(1))
+        total[1] += float(area.group(1)) - macro_area
+        total[2] += float(flops.group(1)) if flops else 0.0
+    if not units:
+        sys.exit(f"FAIL synth: no unit statistics in {stat_path}")
+    return units
+
+
 def show_path(build, label, path):
     slack, depth, start, end, through = path
     print(f"timing {build}: {label} slack {float(slack):.1f} ps, {depth} cells, "
@@ -25,8 +50,11 @@ def main():
     build = sys.argv[1]
     config = pathlib.Path(sys.argv[2]).read_text()
     report_path = pathlib.Path(sys.argv[3])
+    stat_path = pathlib.Path(sys.argv[4])
     if not report_path.exists():
         sys.exit(f"FAIL synth {build}: no report at {report_path}")
+    if not stat_path.exists():
+        sys.exit(f"FAIL synth {build}: no synthesis statistics at {stat_path}")
 
     figures = {}
     macros = {}
@@ -84,6 +112,10 @@ def main():
           f"({kinds})")
     print(f"synth {build}: snoop filter {sf_bits} bits in macros for {tracked} tracked lines")
     print(f"TARGET {build} sf_bits_per_line_synth {per_line:.2f} 40")
+    units_area = unit_areas(stat_path)
+    for unit, (cells, area, flop_area) in sorted(units_area.items(), key=lambda item: -item[1][1]):
+        print(f"area {build}: unit {unit} {cells} cells, {area:.1f} um^2, "
+              f"{100.0 * flop_area / max(area, 1.0):.0f}% of it in flops")
 
     print(f"timing {build}: period {figures['period']:.0f} ps, slow corner, before placement, "
           f"{int(figures['buffers'])} buffers added on high-fanout nets")
