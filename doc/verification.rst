@@ -1,4 +1,5 @@
 Proofs and coverage
+===================
 
 The formal build (2 agents, 4 trackers, one 2-way set, ``rtl/nhn_formal.f``) is
 checked by SymbiYosys through a harness, ``formal/nhn_formal_tb.sv``, that places
