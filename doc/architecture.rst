@@ -459,7 +459,9 @@ Forwarded data
 Forwarded data from DAT_IN is staged for one cycle in the registers of the DAT_IN
 buffer stage and then takes its DAT_OUT port ahead of memory data and atomic
 CompData. The forward and atomic CompData are loaded into the port's flit
-register and sent in the next cycle. The DAT_IN arbiter offers a forward only
+register and sent in the next cycle. A port's DAT_OUT credit is taken when a flit
+is loaded into its register or a memory beat is routed to it, not when the
+register sends, so a flit already loaded holds its credit. The DAT_IN arbiter offers a forward only
 when its port keeps a credit whatever that port sends in the choosing cycle:
 two or more credits, or one credit with no staged forward to the port, no atomic
 CompData for it, and no beat in the R beat register. The choice thus does not
