@@ -174,3 +174,58 @@ the model results document.
      - major
      - The reserve counts live eviction trackers and is 4 in the large build.
      - ``large/case6_reserve``, ``small/case6_reserve``, ``tput_full_*`` in both builds
+
+Pipelining and area changes
+---------------------------
+
+The registered tracker allocation, the predecessor pin copy, the atomic and
+second-request rules, the registered R beat, the one-cycle reservation drop with
+the I/O grant rule, and the shared stored-snoop pick were reviewed in the same way
+from the specification and the architecture document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 9 33 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A forward's first beat is loaded with the port's last DAT_OUT credit. Its
+       second beat is offered in the next cycle, while the first is still in the
+       flit register, and the document's credit condition lets it go without a
+       credit.
+     - critical (document)
+     - The credit is taken when a flit is loaded or a memory beat is routed, not
+       when the register sends, which the design already did. The architecture
+       document now says so.
+     - ``a_dat_out_no_credit`` in every test, ``direct_transfer`` and
+       ``random_bp`` in both builds
+   * - T2
+     - Trackers 0 to 9 keep storing snoops for agent 2 while tracker 10 also waits
+       for it. Each time port 2 frees, the round robin, moved on by another
+       port's pick, reaches a lower tracker first, so tracker 10 waits without
+       bound.
+     - major
+     - None yet. A rotating pointer per SNP port over the shared arbiter's
+       requests is the proposed fix. Listed as a known issue.
+     - none
+   * - T3
+     - A response names a tracker that was reused for a request without snoops.
+       ERR_NOT_SNOOPED logs the line of the tracker's last snoop, or an unreset
+       payload if it never snooped.
+     - minor
+     - None yet. Listed as a known issue.
+     - none
+   * - T4
+     - A retried request still counts as outstanding under the second-request
+       table, so its own resend would be refused, and a real second request sent
+       while the first waits for its grant is not detected.
+     - minor (document)
+     - The specification's table gives the retried request's window and lists
+       the undetected case.
+     - ``second_req_variants``, ``evict_grant_bounce`` and the ``retry_*`` tests
+       in both builds (resends are never refused)
+
