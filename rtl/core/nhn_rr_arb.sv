@@ -35,8 +35,14 @@ module nhn_rr_arb #(
     end
   end
 
-  // mask keeps the positions strictly above the granted one
-  assign mask_d = ~((gnt_o << 1) - Width'(1)) & ~gnt_o;
+  // The mask keeps the positions strictly above the granted one. It is decoded from the grant
+  // index rather than formed by a subtraction on the grant, which kept a carry chain behind
+  // the grant on the path into the mask register.
+  always_comb begin
+    for (int unsigned bit_idx = 0; bit_idx < Width; bit_idx++) begin
+      mask_d[bit_idx] = (bit_idx > 32'(idx_o));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
