@@ -488,6 +488,17 @@ keeps a free port, the round robin reaches it within one round over the
 trackers. The latency of a filter hit does not depend on this path, because its
 snoop leaves from P4.
 
+The arbiter works from registered requests, because the free flags, the
+reduction of the pending bits and the round robin over every tracker do not fit
+in one cycle together. Each cycle a request bit per tracker is registered from
+its pending bits and the free flags, and the tracker picked in that cycle is
+left out. A stored snoop is therefore loaded into its port one cycle later than
+an unregistered pick would load it, at the earliest two cycles after its
+request is taken. A picked tracker still holds the pending bits it was
+registered with, because only its own pick clears them, but the port it wanted
+may have been loaded by the pick of the cycle before. Such a pick loads no port
+and leaves the round robin where it was, so the tracker keeps its turn.
+
 Responses arrive on the four RSP_IN lanes, and lane k carries only the agents
 whose index is k modulo 4. Each lane decodes its tracker index once and looks up
 the pending and owed bits of its own agents only. A response is accepted when
@@ -515,6 +526,9 @@ tracker that owes responses takes no new snoop.
    * - Round-robin arbiters over the trackers
      - 1
      - 1
+   * - Registered arbiter requests
+     - 64
+     - 16
    * - Payload reads over all trackers
      - 1 (53 bits and a forward bit per agent)
      - 1 (51 bits and a forward bit per agent)

@@ -82,7 +82,10 @@ module nhn_snoop
   trk_mask_t   [  NumAgents-1:0] fwd_column;
   agent_mask_t                   port_free;
   trk_mask_t                     stored_want;
+  trk_mask_t                     stored_want_q;
+  trk_mask_t                     stored_want_d;
   trk_mask_t                     stored_gnt;
+  logic                          stored_live;
   trk_t                          stored_trk;
   logic                          stored_valid;
   logic        [        OpW-1:0] stored_op;
@@ -132,6 +135,24 @@ module nhn_snoop
     assign stored_want[trk_idx] = ((issue_q[trk_idx] & port_free) != '0);
   end
 
+  // The pick works from last cycle's requests, because the free flags, the request reduction
+  // and the round robin over every tracker do not fit in one cycle. The tracker picked this
+  // cycle is left out of the next requests, since its free ports are loaded now.
+  assign stored_want_d = stored_want & ~stored_gnt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_want_q <= '0;
+    end else begin
+      stored_want_q <= stored_want_d;
+    end
+  end
+
+  // A picked tracker keeps its pending bits, but a port it wanted may have been loaded by the
+  // tracker before it. Such a pick loads nothing and leaves the round robin where it was, so
+  // that the tracker keeps its turn.
+  assign stored_live = ((stored_gnt & stored_want) != '0);
+
   // One tracker is chosen per cycle over all agents, and its payload is read once and loaded
   // into every free port that it still waits for, so a stored multicast leaves together. The
   // unit takes at most one request per cycle, so one read per cycle keeps up with it.
@@ -140,8 +161,8 @@ module nhn_snoop
   ) u_pick (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (stored_want),
-      .advance_i(1'b1),
+      .req_i    (stored_want_q),
+      .advance_i(stored_live),
       .gnt_o    (stored_gnt),
       .idx_o    (stored_trk),
       .valid_o  (stored_valid)
@@ -427,7 +448,12 @@ module nhn_snoop
   `NHN_ASSERT(a_snp_trk_fwd_within_targets,
               !trk_snp_valid_i || ((trk_snp_i.fwd & ~trk_snp_i.targets) == '0))
   `NHN_ASSERT(a_snp_bypass_only_offered, (bypass_taken & ~bypass_valid) == '0)
-  `NHN_ASSERT(a_snp_pick_valid, stored_valid == (stored_want != '0))
+  `NHN_ASSERT(a_snp_pick_valid, stored_valid == (stored_want_q != '0))
+  `NHN_ASSERT(a_snp_pick_pending, !stored_valid || (issue_q[stored_trk] != '0))
+  `NHN_ASSERT(a_snp_pick_loads, stored_live == (load != '0))
+  `NHN_ASSERT(a_snp_pick_drop_keeps,
+              !stored_valid || stored_live || (issue_d[stored_trk] == issue_q[stored_trk]))
+  `NHN_ASSERT_NEVER(a_snp_load_not_pending, (load & ~issue_q[stored_trk]) != '0)
   `NHN_ASSERT_ONEHOT0(a_snp_pick_onehot, stored_gnt)
   `NHN_ASSERT_KNOWN(a_snp_done_known, snp_done_o)
 
