@@ -859,6 +859,14 @@ can hold every tracker outside the eviction reserve. While a class with demand
 holds fewer trackers than its reservation, no other class is given a tracker or a
 grant that would leave fewer free trackers than that shortfall.
 
+A tracker that waits only for its memory data and CompAck (a draining tracker)
+can back a grant in place of a free tracker. Free trackers that back grants not
+covered by draining trackers are not free for this rule. A grant backed by a
+draining tracker still leaves the free trackers unchanged, so it is given to a
+class only while the free trackers cover the shortfall of every other class.
+While one class is short and no tracker is free, the short class is granted
+before any other class.
+
 Requests and grants age separately. The request age of a class counts the cycles
 in which it has a request waiting in the slots and none of its requests enters
 the pipeline. The grant age counts the cycles in which the class owes a grant and
@@ -934,6 +942,14 @@ RSP_OUT and DAT_OUT traffic and resends within S.
   request of class c that was refused a tracker enters the pipeline within
   J\ :sub:`c` = M (2 G\ :sub:`c` + H + 2 (K - 1) (H + S)) cycles of its
   refusal.
+* The two rules above assume that every other class below its reservation
+  receives it within 2 (H + S) cycles. The reservation rule gives this only to
+  a class that owes grants to agents. When I/O requests of two classes with a
+  reservation wait and neither class holds a tracker, each request needs a free
+  tracker beyond the other class's shortfall, and granted agent resends can
+  take every tracker that frees. J\ :sub:`c` is therefore stated only while at
+  most one class is below its reservation with waiting I/O requests as its only
+  demand.
 * A granted request completes within S + 2 H cycles of its CreditGrant. The
   tracker its grant holds may still be draining when the grant is sent, and it
   frees within H.
