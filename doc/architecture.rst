@@ -307,14 +307,6 @@ target. A new request takes a free tracker only beyond the grants that draining
 trackers do not cover. A granted request needs only a free tracker outside the
 eviction reserve, and it waits in its slot until one is free.
 
-A grant and a new request of a class pass the same margin, which subtracts the
-shortfall of the other classes from the free trackers. The grant needs no
-tracker beyond it, because its own tracker is counted in the growth of the held
-grants, which is zero when a draining tracker backs it. A draining tracker
-therefore backs a grant only while the free trackers cover every other class's
-shortfall. Otherwise the resend of a higher class, granted while a reserved
-class was short, would take the first freed tracker ahead of the short class.
-
 Admission is pipelined so that neither the REQ inputs nor a tracker count
 reaches the offer choice in the cycle it changes.
 

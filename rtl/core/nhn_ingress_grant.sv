@@ -128,7 +128,9 @@ module nhn_ingress_grant
   count_t                   drain_backing;
   margin_t                  free_margin;
   margin_t [NumClasses-1:0] base_offer;
+  margin_t [NumClasses-1:0] base_grant;
   margin_t [NumClasses-1:0] base_offer_q;
+  margin_t [NumClasses-1:0] base_grant_q;
   margin_t                  base_granted_q;
   logic    [           2:0] unbacked_over;
   logic    [           2:0] unbacked_over_q;
@@ -174,15 +176,15 @@ module nhn_ingress_grant
 
   // Grants also count trackers that wait only for memory data and CompAck, because a grant
   // held on a free tracker idles it for the whole resend. A new request may take a free
-  // tracker only beyond the grants that the draining trackers do not cover. The shortfalls of
-  // the other classes must still be covered by free trackers, even for a grant that a draining
-  // tracker backs, or the grant would hand that tracker to its class before the short one.
+  // tracker only beyond the grants that the draining trackers do not cover.
   assign drain_backing = (drain_count < reserved_total) ? drain_count : reserved_total;
   assign free_margin   = margin_t'(free_count) - margin_t'(evict_need);
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       base_offer[cls] = free_margin - (margin_t'(reserved_total - drain_backing)
+          + margin_t'(others_short[cls]));
+      base_grant[cls] = free_margin - (margin_t'(reserved_total) - margin_t'(drain_count)
           + margin_t'(others_short[cls]));
     end
   end
@@ -195,11 +197,13 @@ module nhn_ingress_grant
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       base_offer_q    <= '0;
+      base_grant_q    <= '0;
       base_granted_q  <= '0;
       unbacked_over_q <= '0;
       others_short_q  <= '0;
     end else begin
       base_offer_q    <= base_offer;
+      base_grant_q    <= base_grant;
       base_granted_q  <= free_margin;
       unbacked_over_q <= unbacked_over;
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
@@ -224,13 +228,15 @@ module nhn_ingress_grant
   // Decision. The tracker taken by P0 and the grant sent in the last cycle, and the offer now
   // in the register, are taken off the registered margins, while a tracker freed since is seen
   // a cycle late. A granted offer takes a free tracker, never a draining one, so its grant
-  // leaves the backing. Each need is given without and with a grant sent in this cycle, and a
-  // grant alone fits when the margin equals the need with it.
+  // leaves the backing. Each need is given without and with a grant sent in this cycle.
+  logic                                     offer_take_plain;
   logic                                     offer_take_granted;
   margin_t [           1:0]                 need_offer;
+  margin_t                                  need_grant;
   logic    [           1:0][NumClasses-1:0] offer_ok;
   logic    [NumClasses-1:0]                 grant_ok;
 
+  assign offer_take_plain   = offer_take_i && !offer_granted_i;
   assign offer_take_granted = offer_take_i && offer_granted_i;
 
   always_comb begin
@@ -240,12 +246,14 @@ module nhn_ingress_grant
     end
   end
 
+  assign need_grant = margin_t'(offer_take_plain) + margin_t'(taken_q) + margin_t'(grant_fire_q);
+
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned extra = 0; extra < 2; extra++) begin
         offer_ok[extra][cls] = base_offer_q[cls] > need_offer[extra];
       end
-      grant_ok[cls] = base_offer_q[cls] >= need_offer[1];
+      grant_ok[cls] = base_grant_q[cls] > need_grant;
     end
   end
 
