@@ -305,6 +305,89 @@ task test_evict_grant_bounce_full();
   finish_traffic();
 endtask
 
+// Every tracker outside the eviction reserve waits only for its CompAck and class 0 reserves
+// one. A request of each class is refused, class 0 from the last agent so that its RetryAck is
+// not first. While class 0 waits with no tracker, a draining tracker may back a grant of
+// another class only if a free tracker covers class 0, and none is free.
+task test_retry_drain_reserve();
+  retry_cfg_t cfg = retry_defaults();
+  int pinner = 2;
+  int unsigned pin_count = NumTrackers - EvictReserve;
+  int unsigned waited = 0;
+  bit all_granted = 0;
+  longint unsigned first_sent[NumClasses];
+  longint unsigned grant_cycle[NumClasses];
+  nhn_tb_txn pins[$];
+  nhn_tb_txn refused[NumClasses];
+  nhn_tb_txn first;
+  foreach (cfg.reserve[c]) cfg.reserve[c] = (c == 0) ? 1 : 0;
+  retry_stats.mark_free();
+  wait_init();
+  program_retry(cfg);
+
+  // trackers held by CompAcks
+  env.agents[pinner].hold_ack = 1;
+  for (int k = 0; k < int'(pin_count); k++)
+    pins.push_back(issue(pinner, REQ_READ_SHARED, line_at(1500 + k, 42), class_t'(2)));
+  foreach (pins[k]) wait_done(pins[k]);
+  retry_stats.mark_free();
+  wait_cycles(20);
+  if (retry_stats.free_min != EvictReserve)
+    fail($sformatf("setup: %0d trackers free, expected the eviction reserve %0d",
+                   retry_stats.free_min, EvictReserve));
+  foreach (pins[k]) if (pins[k].retried) fail($sformatf("setup: pin %0d was retried", k));
+
+  // one request per class, all in the same cycle
+  foreach (refused[c])
+    refused[c] = issue(NumAgents - 1 - c, REQ_READ_SHARED, line_at(1600 + c, 42), class_t'(c));
+  foreach (first_sent[c]) first_sent[c] = 0;
+  while (!all_granted) begin
+    if (waited++ > 3000) begin
+      fail("the refused requests were not all retried and resent with a grant");
+      finish_report();
+    end
+    @(posedge vif.clk);
+    all_granted = 1;
+    foreach (refused[c]) begin
+      if (refused[c].sent && first_sent[c] == 0) first_sent[c] = refused[c].send_cycle;
+      if (!(refused[c].granted && refused[c].sent)) all_granted = 0;
+    end
+  end
+  wait_cycles(20);
+  foreach (refused[c]) begin
+    if (!refused[c].retried) fail($sformatf("class %0d request was not refused", c));
+    if (refused[c].done) fail($sformatf("class %0d request completed before a tracker freed", c));
+    grant_cycle[c] = retry_stats.grant_of_resend[NumAgents-1-c][refused[c].send_cycle];
+  end
+  $display("RESULT drained trackers: class 0 sent in cycle %0d, CreditGrant cycles %0d %0d %0d %0d",
+           first_sent[0], grant_cycle[0], grant_cycle[1], grant_cycle[2], grant_cycle[3]);
+  for (int c = 1; c < NumClasses; c++) begin
+    if (grant_cycle[c] < grant_cycle[0] && first_sent[0] < grant_cycle[c])
+      fail($sformatf("class %0d granted in cycle %0d, before class 0 in cycle %0d, while class 0 was below its reservation with no free tracker",
+                     c, grant_cycle[c], grant_cycle[0]));
+  end
+
+  // one tracker frees
+  env.agents[pinner].ack_release[pins[0].trk] = now + 1;
+  waited = 0;
+  while (first == null) begin
+    if (waited++ > 3000) begin
+      fail("no granted request completed after a tracker freed");
+      finish_report();
+    end
+    @(posedge vif.clk);
+    foreach (refused[c]) if (first == null && refused[c].done) first = refused[c];
+  end
+  $display("RESULT drained trackers: class %0d took the first freed tracker", first.qos);
+
+  env.agents[pinner].hold_ack = 0;
+  foreach (pins[k]) wait_done(pins[k]);
+  foreach (refused[c]) wait_done(refused[c]);
+  wait_quiet(20000);
+  foreach (env.agents[a]) env.agents[a].ack_release.delete();
+  finish_traffic();
+endtask
+
 task run_retry_test(string name, output bit found);
   found = 1;
   case (name)
@@ -314,6 +397,7 @@ task run_retry_test(string name, output bit found);
         "retry_starve_aging_long":
     test_retry_starve(name);
     "evict_grant_bounce_full": test_evict_grant_bounce_full();
+    "retry_drain_reserve": test_retry_drain_reserve();
     default: found = 0;
   endcase
 endtask
