@@ -109,6 +109,7 @@ module nhn_tb_axi_mem
       aw_q.delete();
       w_q.delete();
       mem_aw_lines.delete();
+      mem_issued.delete();
       mem_writes_pending = 0;
       read_active <= -1;
       read_beat <= 0;
@@ -225,6 +226,7 @@ module nhn_tb_axi_mem
         end
         if (wr.err) mem_berr_count++;
         if (wr.err) mem_berr_cycle[wr.line] = cycle;
+        mem_issued[wr.line] = wr.data;
         void'(aw_q.pop_front());
         void'(w_q.pop_front());
         void'(w_q.pop_front());
@@ -243,7 +245,10 @@ module nhn_tb_axi_mem
           );
         mem_data[writes[b_index].line] = writes[b_index].data;
         if (mem_aw_lines[writes[b_index].line] > 1) mem_aw_lines[writes[b_index].line]--;
-        else mem_aw_lines.delete(writes[b_index].line);
+        else begin
+          mem_aw_lines.delete(writes[b_index].line);
+          mem_issued.delete(writes[b_index].line);
+        end
         writes.delete(b_index);
         b_index = -1;
       end

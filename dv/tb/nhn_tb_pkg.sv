@@ -40,6 +40,15 @@ package nhn_tb_pkg;
     return mem_data.exists(line) ? mem_data[line] : initial_data(line);
   endfunction
 
+  // The last write of each line taken at the AXI port and not yet answered with B. The home
+  // keeps one write per line in flight and orders later reads behind it, so this is the
+  // line's memory value in the home's order, which the image above reaches only at B.
+  line_data_t mem_issued[line_t];
+
+  function automatic line_data_t mem_ordered(line_t line);
+    return mem_issued.exists(line) ? mem_issued[line] : mem_read(line);
+  endfunction
+
   function automatic line_data_t fresh_data();
     line_data_t data;
     for (int word = 0; word < 16; word++) data[word*32+:32] = $urandom;
@@ -163,8 +172,11 @@ package nhn_tb_pkg;
     line_data_t alternatives[line_t][$];
     longint unsigned agent_change[line_t];
 
+    // SnpMakeInvalid that dropped an M or O copy, by cycle
+    longint unsigned dirty_dropped[line_t];
+
     function line_data_t value(line_t line);
-      return latest.exists(line) ? latest[line] : mem_read(line);
+      return latest.exists(line) ? latest[line] : mem_ordered(line);
     endfunction
 
     function void store(line_t line, line_data_t data);
@@ -175,8 +187,12 @@ package nhn_tb_pkg;
       note(line);
     endfunction
 
-    // a dropped dirty copy leaves memory as the value
-    function void forget(line_t line);
+    // A MakeInvalid that dropped a dirty copy leaves memory as the value. Without a dirty copy
+    // memory already holds the latest value, which may still wait for its B.
+    function void forget(line_t line, longint unsigned since);
+      bit dropped = dirty_dropped.exists(line) && dirty_dropped[line] >= since;
+      dirty_dropped.delete(line);
+      if (!dropped) return;
       first_note(line);
       if (latest.exists(line)) latest.delete(line);
       alternatives.delete(line);
@@ -191,6 +207,7 @@ package nhn_tb_pkg;
       history_cycle.delete();
       alternatives.delete();
       agent_change.delete();
+      dirty_dropped.delete();
       if (atomic_ref != null) atomic_ref.clear();
     endfunction
 
@@ -218,7 +235,13 @@ package nhn_tb_pkg;
       return 1;
     endfunction
 
+    // The line is pinned before the home can write it, because memory takes a line write at
+    // its own B, ahead of the model placing it at the burst's B.
     function void io_write(line_t line, line_data_t data, line_strb_t strobe, int unsigned tag);
+      if (!latest.exists(line)) begin
+        first_note(line);
+        latest[line] = value(line);
+      end
       io_pending[line].push_back('{data: data, strobe: strobe, tag: tag, accepted: now});
     endfunction
 
@@ -829,7 +852,10 @@ package nhn_tb_pkg;
           if (is_dirty_state(st)) home = 1;
           next = CS_I;
         end
-        SNP_MAKE_INVALID: next = CS_I;
+        SNP_MAKE_INVALID: begin
+          if (is_dirty_state(st)) model.dirty_dropped[line] = now;
+          next = CS_I;
+        end
         default: ;
       endcase
 
@@ -1019,7 +1045,7 @@ package nhn_tb_pkg;
           comp_ack(flit.trk, txn.line);
         end
         REQ_EVICT, REQ_CLEAN_SHARED, REQ_CLEAN_INVALID: ;
-        REQ_MAKE_INVALID: model.forget(txn.line);
+        REQ_MAKE_INVALID: model.forget(txn.line, txn.send_cycle);
         default: fail($sformatf("%s: Comp for opcode %0d", name(), txn.op));
       endcase
       finish(txn);
