@@ -247,11 +247,11 @@ that has a request waiting and holds fewer trackers than its reservation.
 Eviction trackers take any free tracker. Counting live evictions against the
 reserve keeps the reserve from idling while evictions are running.
 
-A request that fails the rule, and an Evict that must chain when no tracker is
-free, is answered with RetryAck and leaves its slot. The ingress then owes that
-agent one grant of the request's class from the cycle its RetryAck leaves on
-RSP_OUT, so a CreditGrant never overtakes the RetryAck it answers, although the
-two wait in separate queues. Grants are chosen by the same class order as
+A request that fails the rule, and an Evict that must chain and fails it, is
+answered with RetryAck and leaves its slot. The ingress then owes that agent one
+grant of the request's class from the cycle its RetryAck leaves on RSP_OUT, so a
+CreditGrant never overtakes the RetryAck it answers, although the two wait in
+separate queues. Grants are chosen by the same class order as
 requests, round robin over agents within a class, and at most one RetryAck and
 one CreditGrant leave the ingress per cycle. Requests and grants keep separate
 ages, because an Evict or a new request of a class entering the pipeline says
@@ -305,7 +305,10 @@ return and CompAck. Backing grants with free trackers alone kept each tracker
 idle for the whole resend and kept the large build's streaming rate below its
 target. A new request takes a free tracker only beyond the grants that draining
 trackers do not cover. A granted request needs only a free tracker outside the
-eviction reserve, and it waits in its slot until one is free.
+eviction reserve, and it waits in its slot until one is free. A granted Evict
+enters the pipeline at once, because it may complete without a tracker. Once it
+has bounced, it waits in its slot in the same way, so it does not pass the
+pipeline again while only the reserve is free.
 
 Admission is pipelined so that neither the REQ inputs nor a tracker count
 reaches the offer choice in the cycle it changes.
@@ -343,8 +346,16 @@ counted, which is safe for the same reason. A class's shortfall may be one short
 for a cycle after a tracker of that class frees, which can delay the class by a
 cycle but never touches the eviction reserve. A tracker taken at P4 in the
 decision cycle is not seen. For an eviction this leaves the rule unchanged,
-because the free count and the live evictions both miss it. A chained Evict may
-take any free tracker and is not held to the rule.
+because the free count and the live evictions both miss it.
+
+A chained Evict takes its tracker at P3 only if the free trackers plus the live
+eviction trackers exceed ``EvictReserve``. An Evict in the reserve could hold
+the eviction tracker that the transaction ahead of it needs for a miss on a full
+set, and neither would proceed. The ingress admitted the Evict without a
+tracker, so no margin was kept for it. While such an Evict is in P3, P0
+therefore allocates only if the same count exceeds ``EvictReserve`` + 1, which
+keeps a request entering in the same cycle from taking the pair into the
+reserve.
 
 P0 takes the lowest free tracker and P3 the highest, and both can allocate in
 one cycle. While a pass is in P3, P0 admits a new request only if one more

@@ -827,9 +827,12 @@ answers.
 
 A grant holds a tracker from its issue until the granted request takes one, and
 the granted request waits in its slot if that tracker has not freed yet. An
-Evict that cannot complete without a tracker and finds none free is retried in
-the same way. A request with ``granted`` set for which no grant of its class is
-outstanding is dropped and logged as ``ERR_NO_CREDIT``.
+Evict that cannot complete without a tracker is held to the same admission rule
+as any other request, so it takes a tracker only if the free trackers left after
+it cover the eviction reserve less the live evictions. Otherwise it receives
+RetryAck, or, if it was sent with ``granted`` set, waits in its slot without a
+second RetryAck. A request with ``granted`` set for which no grant of its class
+is outstanding is dropped and logged as ``ERR_NO_CREDIT``.
 
 I/O line operations are never retried. They wait in the I/O slots, and the I/O
 port is owed a grant in each class in which one of its requests waits after

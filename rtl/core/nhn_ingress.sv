@@ -385,7 +385,7 @@ module nhn_ingress
       if (slot_bad_q[slot]) begin
         admit = 1'b0;
       end else if (!slot_needs_trk[slot]) begin
-        admit = !slot_bounce_q[slot];
+        admit = !slot_bounce_q[slot] || (slot_granted[slot] && granted_ok);
       end else if (slot_granted[slot] && (slot < AgentSlots)) begin
         admit = granted_ok;
       end else if (slot_granted[slot]) begin
@@ -514,11 +514,10 @@ module nhn_ingress
     end
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       if (slot_evict_done[slot]) begin
-        slot_wait_d[slot] = 1'b0;
+        slot_wait_d[slot]   = 1'b0;
+        slot_bounce_d[slot] = evict_bounce_i;
         if (!evict_bounce_i) begin
           slot_valid_d[slot] = 1'b0;
-        end else if (!slot_granted[slot]) begin
-          slot_bounce_d[slot] = 1'b1;
         end
       end
     end

@@ -113,6 +113,8 @@ module nhn_req_pipe
   trk_mask_t                              free_high;
   logic                                   free_any;
   logic                                   free_many;
+  logic                                   evict_room;
+  logic                                   p3_evict_pass;
   logic                                   alloc_ok;
   trk_t                                   free_low_idx;
   trk_t                                   free_high_idx;
@@ -293,10 +295,15 @@ module nhn_req_pipe
   // live eviction trackers are busy, so the two masks never overlap
   assign spare_count = count_spare(free_trk | trk_evict_i);
 
+  // A chained Evict takes a tracker at P3 only outside the eviction reserve. While one sits in
+  // P3, P0 allocates only if both fit, because the ingress admitted the new pass without it.
+  assign evict_room = free_any && (spare_count > spare_t'(EvictReserve));
+  assign p3_evict_pass = stage_valid_q[3] && (stage_kind_q[3] == PIPE_NEW) && !stage_has_trk_q[3];
+
   // the last free tracker stays with a P3 pass that may need it
   assign alloc_ok = free_any && (spare_count > claim_count) && (free_many || !may_take(
       stage_valid_q[3], stage_kind_q[3], stage_has_trk_q[3], stage_req_q[3].opcode
-  ));
+  )) && (!p3_evict_pass || (spare_count > spare_t'(EvictReserve + 1)));
 
   // A sweep pass takes P0 when nothing else asks for it, and otherwise after it has waited
   // three cycles, so a sweep ends under any traffic and costs traffic at most a quarter of P0.
@@ -474,12 +481,12 @@ module nhn_req_pipe
     if (p3_second) begin
       p3_act = ACT_REFUSE;
     end else if (p3_chain) begin
-      p3_act = (p3_trackerless && !free_any) ? ACT_BOUNCE : ACT_CHAIN;
+      p3_act = (p3_trackerless && !evict_room) ? ACT_BOUNCE : ACT_CHAIN;
     end
   end
 
   assign p3_take = stage_valid_q[3] && free_any && !p3_second &&
-      (p3_chain ? p3_trackerless : (decide_evict_valid && (decide_act == ACT_EXECUTE)));
+      (p3_chain ? (p3_trackerless && evict_room) : (decide_evict_valid && (decide_act == ACT_EXECUTE)));
   assign p3_sf_write = !p3_quiet && decide_sf_write;
 
   // sweep pass: the set is written back with the batch removed
