@@ -195,7 +195,10 @@ Eviction trackers and requests of the I/O port never count.
 A request may legally follow its CompAck closely, and that CompAck can still be
 in the RSP_IN buffer when the request reaches P1. The RSP_IN unit counts the
 CompAcks buffered for each agent, and a tracker that waits for a CompAck is not
-counted while its agent has one buffered.
+counted while its agent has one buffered. This includes a tracker that still
+waits for its data or snoop responses, because the trackers do not follow
+forwarded data, which can reach the requester before the owner's response
+reaches the home.
 
 The match is registered at P2 and again for P3, so P3 only selects on a flop.
 The pass then decides REFUSE, which is held quiet like CHAIN: the set is not

@@ -1303,13 +1303,18 @@ Errors that depend on a transaction (``ERR_IDLE_TRK``, ``ERR_NOT_SNOOPED``,
 when the request leaves the request pipeline, and the others when the flit is at
 the port or the AXI response is taken.
 
-``ERR_SECOND_REQ`` is reported for a request when an earlier request from the same
-agent to the same line still counts as outstanding at the home in the cycle the
-later one is compared in the request pipeline. The earlier request counts from its
-acceptance until the event below, except that a request with only its CompAck left
-does not count while its agent has a CompAck of any transaction in its RSP_IN
-buffer. A request sent after the earlier one has completed under the agent rules is
-therefore never refused.
+``ERR_SECOND_REQ`` is reported for a request when an earlier request from the
+same agent to the same line still counts as outstanding at the home in the cycle
+the later one is compared in the request pipeline. The earlier request counts
+from its acceptance until the event below, with one exception. A ReadShared,
+ReadUnique, CleanUnique or MakeUnique that the home has started to serve does
+not count while its agent has a CompAck of any transaction in its RSP_IN buffer.
+It is being served from the cycle after its pass leaves the request pipeline
+with the decision to proceed, rather than to wait behind another request to the
+line or for a victim way. The exception holds while the request still waits for
+its data or snoop responses, because data forwarded by a snooped owner can reach
+the requester before the owner's response reaches the home. A request sent after
+the earlier one has completed under the agent rules is therefore never refused.
 
 .. list-table::
    :header-rows: 1
@@ -1332,9 +1337,11 @@ therefore never refused.
 A second request is not detected in two cases, and is then chained behind the
 earlier request like a request from another agent:
 
-* The earlier request has only its CompAck left, and the agent has at least one
-  CompAck in its RSP_IN buffer in the comparison cycle, because the home cannot
-  tell whether that CompAck is the earlier request's own.
+* The earlier request is a ReadShared, ReadUnique, CleanUnique or MakeUnique
+  that the home has started to serve, and the agent has at least one CompAck in
+  its RSP_IN buffer in the comparison cycle, because the home cannot tell
+  whether that CompAck is the earlier request's own. This includes an earlier
+  request that has not yet received its data.
 * The second request is compared after the earlier request's completion was
   queued but before the agent received it.
 

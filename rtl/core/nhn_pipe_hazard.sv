@@ -73,8 +73,8 @@ module nhn_pipe_hazard
   end
 
   // A legal request may follow its CompAck closely, and the CompAck can still sit in the RSP_IN
-  // buffer when the request reaches P1, so a tracker that only waits for that agent's CompAck is
-  // not counted while the agent has one buffered.
+  // buffer at P1, so no tracker that waits for a CompAck of that agent counts while one is
+  // buffered. The trackers do not see forwarded data, so this holds while data is still owed.
   assign ack_unsure = trk_ack_wait_i & {NumTrackers{ack_held_i[agent_t'(p1_src_i)]}};
 
   // lines of unsent Evict Comps, as deep as the RSP_OUT queue that holds them
