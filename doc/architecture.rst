@@ -186,7 +186,7 @@ until RSP_OUT has sent its Comp, so the hazard unit keeps the line of every such
 Comp in a queue per agent, as deep as the agent's REQ credits, and compares the
 pass with its own agent's queue. Every tracker reports whether its request is
 still outstanding for its agent. This holds from allocation, through chaining,
-parking and replay, until its last Comp or CompDBIDResp has been sent and, for
+parking and replay, until its last Comp or CompDBIDResp has been queued for RSP_OUT and, for
 reads, CleanUnique and MakeUnique, its CompAck has been taken. An atomic stops
 counting once its CompData has been handed to the data path, although its tracker
 still writes the line, and a later request to the line is then chained behind it.

@@ -1349,8 +1349,11 @@ the earlier one has completed under the agent rules is therefore never refused.
        waited behind another request to the line
    * - Atomic
      - its CompData is queued for DAT_OUT
+   * - Request answered with RetryAck
+     - its RetryAck is queued for RSP_OUT. The granted resend is compared as a new
+       request.
 
-A second request is not detected in two cases, and is then chained behind the
+A second request is not detected in three cases, and is then chained behind the
 earlier request like a request from another agent:
 
 * The earlier request is a ReadShared, ReadUnique, CleanUnique or MakeUnique
@@ -1360,6 +1363,8 @@ earlier request like a request from another agent:
   request that has not yet received its data.
 * The second request is compared after the earlier request's completion was
   queued but before the agent received it.
+* The earlier request was answered with RetryAck and has not been resent, because
+  the home keeps nothing of a retried request but the grant it owes.
 
 When both requests wait in the REQ buffer together, the one that reaches the
 pipeline second is refused, which can be the earlier one if it has the lower class.
