@@ -769,6 +769,84 @@ The AXI data bus limits both builds to 0.5 lines per cycle. Class reservations
 bind only while a class has a request waiting and holds fewer trackers than its
 reservation, so streams in any mix of classes reach these rates.
 
+Logic area
+----------
+
+The SF macros take 217,380 um^2 in the large build and 27,096 um^2 in the small
+build. The standard-cell logic beside them is shown per unit below, from ``make
+synth`` of the large build before the area changes described in this document
+(821,511 cells, 97,285 um^2 in all). Flops are a small share of the largest units,
+so most of their cells are selection and comparison logic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 11 11 9 53
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+     - Flops
+     - What the logic is
+   * - trackers
+     - 216,095
+     - 21,760
+     - 16%
+     - 64 entries with their request, way, snoop and buffer state. Each entry
+       selected its predecessor's free and pin state from all 64 entries, and each
+       completion channel selects a payload over all 64 entries.
+   * - snoop unit
+     - 193,978
+     - 20,935
+     - 16%
+     - Each of the 16 SNP ports kept a round robin and a payload select over the
+       stored snoops of all 64 trackers, and every response lane compared against
+       every agent's owed bits.
+   * - data path
+     - 166,419
+     - 22,624
+     - 44%
+     - 16 DAT_IN buffers of two 256-bit flits in flops (93,728 cells, half of them
+       flops), the DAT_OUT flit registers and the routing of memory, forwarded and
+       atomic data.
+   * - I/O port
+     - 69,881
+     - 8,686
+     - 39%
+     - Line slots with data and byte masks in flops, and the burst queues.
+   * - request pipeline
+     - 58,729
+     - 8,131
+     - 38%
+     - Stage registers, the hazard compare against every tracker, the SF decision
+       and the bank write buffers.
+   * - memory port
+     - 52,064
+     - 6,701
+     - 29%
+     - The 64-entry write-tracking table with its line compares and the AR and AW
+       registers.
+   * - ingress
+     - 34,194
+     - 4,493
+     - 35%
+     - Request slots, class arbiters and the grant bookkeeping.
+   * - RSP_OUT, RSP_IN, control
+     - 29,905
+     - 4,158
+     - 46%
+     - Response queues per agent, the RSP_IN buffers and the registers.
+
+The two structures that grew with trackers times agents or trackers times trackers
+were replaced. Stored snoops now leave through one round robin over the trackers
+(described under the snoop unit), which takes the snoop unit from about 200,000 to
+about 45,000 cells in a generic Yosys mapping of the large build. A chained tracker
+now keeps its own copy of its predecessor's way pin, which removes the 64-way pin
+select from every entry and takes the trackers from about 167,000 to about 136,000
+cells in the same mapping. These generic figures compare structures only; the
+synthesized figures are in the README, each naming ``make synth``. The DAT_IN
+buffers are sized by the credits an agent holds, and the memory port's table by
+the write-back rate, so neither was reduced.
+
 Verification structure
 ----------------------
 
