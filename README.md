@@ -394,114 +394,93 @@ on the netlist has not been obtained. The same test passes on the RTL of the pnr
 
 ## Known issues
 
-Each line names what fails or is missing and why.
+Each line names what fails or is missing and why. dv/known_issues.txt lists the same
+items for `make test`.
 
-- `random_io` seed 112 fails in the small build (seed 7 passes). At cycle 4123 an INCR
-  read returns for one line a value that the reference model does not accept, while a
-  WRAP write that revisits its start line writes that line in two line operations.
-  Whether the design's order of these operations or the DMA master's model is at fault
-  is not known yet. `make regress` found it, and `random_io_bp` also fell short of its
-  50 I/O bursts on seeds 102, 105 and 118 of the small build.
-- `random_mix` seed 101 fails in the large build because of the reference model. A
-  MakeInvalid or a dropped dirty copy makes the memory image the line's value, but that
-  image changes only at B, so a write of the line still in flight (here a compare-swap's)
-  is lost from the model and the next atomic on the line is reported wrong. The model
-  must take the last write in the home's order instead.
-- Setup timing at 450 MHz has been measured with the timing changes only in the small
-  build, which meets it before placement (`make synth`). The large build has not been
-  measured with them. Before them it failed by
-  -2,405 ps at 17,358 endpoints. Two of its paths were not worked on: the R cut-through
-  routes a beat in its own cycle, so `m_axi_rid_i` reaches the atomic unit (-499 ps),
-  the DAT_OUT flit registers (-477 ps) and RREADY (-11 ps), and the P0 allocation path
-  from the tracker busy bits through the admission compare into every tracker entry
-  fails by -377 ps. Registering the R beat before the route lookup and registering
-  the allocation into the tracker entries are the proposed fixes.
+- Setup timing at 450 MHz of the large build has been measured only on the design
+  before this release's pipelining changes, where it fails by -871 ps at 2,018
+  endpoints (`make synth`, see Synthesis and timing). The worst paths run from a
+  tracker's state through P0 ready into the grant reservation registers, which the
+  one-cycle reservation drop takes off that path, and into the class arbiters and the
+  tracker entries, which the registered allocation shortens. None of this has been
+  confirmed by a synthesis of the large build.
+- The stored snoop pick of the snoop unit now works from registered requests and the
+  round-robin mask is decoded from the grant index. A unit-level estimate before the
+  mask change was 170 ps short of 2.22 ns, and an estimate of the mask change alone met
+  it with 219 ps to spare. Neither has been confirmed by `make synth`.
+- A tracker that waits for one SNP port can be passed over every time the port frees,
+  as long as lower-numbered trackers keep storing snoops for the same agent, because
+  the shared pick is one round robin over the trackers rather than one per port. Found
+  by the design review (T2) and not reproduced by a test. A rotating pointer per port
+  is the proposed fix.
+- ERR_NOT_SNOOPED logs the line of the named tracker's last snoop, or an unreset
+  payload, when that tracker was reused for a request that sent no snoop (review T3).
+- `agent_bound_io_waiting` fails in the small build: five class 0 CreditGrants go to
+  other agents while one agent is owed a class 0 grant, where the specification allows
+  N - 1 = 3. It passes in the large build, and the cause has not been found.
+- `retry_drain_reserve` fails in both builds. With every tracker outside the eviction
+  reserve waiting only for its CompAck and one tracker reserved for class 0, classes 3
+  and 2 (and 1 in the small build) receive CreditGrants before class 0, because a grant
+  backed by a draining tracker does not leave the other classes' shortfall to free
+  trackers. Holding such grants to the margin of a new request fixes this test but
+  breaks `retry_fair_prompt`, so it was not kept.
+- While I/O requests of two reserved classes both wait with no tracker of their
+  classes, granted agent resends can take every tracker that frees. The specification's
+  I/O bound J holds only while at most one class is below its reservation with waiting
+  I/O requests as its only demand. Read from the logic and not simulated.
 - `random_io_bp` seed 8 fails in both builds, with 42 I/O bursts done in the small
-  build and 48 in the large build against the test's floor of 50. The number of
-  bursts done in the fixed window follows the random burst lengths: the small run
-  moved 287 lines, more than most passing seeds, and seeds 6 and 7 of seeds 1 to 11
-  also fall under the floor. In the large build seeds 1 to 7 and 9 to 11 complete 59
-  to 107 bursts, but seed 8 moves only 194 lines, and why was not examined.
-  `io_bandwidth` gives its usual figures in both builds.
-- The snoop unit's stored snoop pick (the SNP ports' free flags, one round robin over
-  64 trackers and its mask update) has not been timed by `make synth`. A unit-level
-  estimate before placement, with plain Yosys ABC mapping and the flow's buffering,
-  put it 18 to 131 ps short of 2.22 ns in the large build, where the former per-port
-  pick had 210 ps of slack in the same estimate. Registering the pick's requests is
-  the proposed fix if the flow confirms it, because a filter hit does not use this path.
-- While the I/O port waits for a tracker it takes at most every other grant of its
-  class, so an agent's grant bound inside a class grows from N to 2N grants of the
-  class. `agent_bound_io_waiting` checks that bound while I/O reads wait in every
-  class, and `io_grant_bound` checks the I/O port's own bound. Both take H from the
-  AR of each read and S from the resends, so the bounds include time in which an
-  agent holds no REQ credit.
-- An agent's grant may be backed by a draining tracker while another class is below
-  its reservation and no free tracker covers that shortfall, which the specification's
-  reservation rule does not allow. Read from the admission logic and not simulated:
-  with every tracker outside the eviction reserve held by CompAck waits, one tracker
-  reserved for class 0 and a refused request of each class from the agents, all four
-  classes would receive a CreditGrant before any tracker frees, and the first freed
-  tracker would go to the class 3 resend. The I/O port follows the rule, because its
-  grant does not end its class's shortfall.
-- Also read from the logic and not simulated: while I/O requests of two reserved
-  classes both wait with no tracker of their classes, each needs a second free tracker
-  for the other's shortfall, and granted agent resends, which the rule does not hold
-  back, can take every tracker that frees. The I/O bound J of the specification
-  assumes that a class below its reservation receives it within 2 (H + S) cycles,
-  which the reservation rule states only for classes owed grants by agents.
+  build and 48 in the large build against the test's floor of 50. The large run moves
+  194 lines against 374 before the R beat register was added. Counting cycles in the
+  R beat register showed that the memory read path does not limit it (a beat waited in
+  132 of the first 9,000 cycles, and RREADY was low under RVALID in 47), so the cause is
+  not known. In the small build the burst count follows the random burst lengths (287
+  lines moved, more than most passing seeds). `make regress` also found small seed 118
+  short with 33 bursts and 241 lines, because two INCR reads of 61 and 58 lines hold the
+  in-order read stream for most of the window while lines keep moving.
+- `second_req_variants` fails in both builds. It expects ERR_SECOND_REQ for a
+  CleanShared sent while the agent's ReadShared still waits for snooped data and another
+  CompAck of the agent is buffered in RSP_IN. The specification lists this case as
+  undetected, because forwarded data can reach the requester before the owner's
+  response reaches the home, so the test and the specification disagree.
 - The miss and hit latency is 6 cycles, the specification's limit, and the small
   build's SF-full streaming figures are 0.111 to 0.114 against 0.11, so neither has
   margin for another cycle on the miss path.
-- A second request to a line from one agent is missed when the first request waits
-  only for its CompAck while the agent has any CompAck buffered in RSP_IN, and when it
-  arrives after the first request's completion was queued but before the agent could
-  have received it. The specification lists both cases. `second_req_ack_buffered` saw
-  the first case only with that CompAck one cycle after the request. The
-  request-pipeline unit bench ties the hazard inputs off.
-- `second_req_variants` fails in both builds. A second request is not refused
-  while the first, a ReadShared, still waits for data from a snooped owner, when
-  another CompAck of the agent is sent 2 cycles after the second request. The
-  specification allows the miss only while the first request waits for its own
-  CompAck. The other offsets (-1 to 4 cycles) were refused.
-- `evict_reserve_retry` fails in both builds. An Evict to a line with a live
-  transaction takes the last free tracker, which the eviction reserve holds, instead
-  of receiving RetryAck. The admission rule of the specification refuses it, but the
-  specification's sentence on Evict speaks only of an Evict that finds no tracker
-  free, so the two should be made to agree.
 - The I/O port's bandwidth against the 120-cycle memory is bounded by its line slots
   (8 or 4, each held about 130 cycles by a read) to about 0.05 lines per cycle in the
   large build (0.022 in the small build), well under the 0.25 lines per cycle of its
   data bus.
-- The SymbiYosys proof on the formal build is bounded to 14 cycles from reset, which
-  ends before the first snoop. Snoops, retries and the completion and grant bounds
-  are checked only by Verilator runs of the proof harness (doc/verification.rst).
-- `rspo_held_credit` did not reproduce the head-of-line blocking on one agent's RSP_OUT
-  credit suspected earlier, but it cannot fail on a slow stall of the other agents. The
-  grant bound of the specification takes H from the run itself, and its rules hold only
-  while every agent sinks its RSP_OUT and DAT_OUT traffic, so the specification gives no
-  bound for the other agents while one agent withholds its credit.
+- The SymbiYosys proof reaches 18 cycles from reset (`make formal`). The cover task
+  reaches a snoop answered at step 23, a back-invalidation at 27 and an atomic at 28,
+  and a chained request running was not reached by step 28, so those cases are beyond
+  the proof. abc pdr did not finish in 26 minutes, and k-induction failed on an
+  unreachable state for want of invariants. The completion and grant bounds are
+  checked only by the Verilator runs of the proof harness, and the harness leaves the
+  I/O and APB ports idle (doc/verification.rst).
+- `rspo_held_credit` cannot fail on a slow stall of the other agents. The grant bound
+  of the specification takes H from the run itself, and its rules hold only while every
+  agent sinks its RSP_OUT and DAT_OUT traffic, so the specification gives no bound for
+  the other agents while one agent withholds its credit.
 - The DMA master's random tests accept either value of a line when an agent changed it
   after an I/O write to it was accepted. `io_write_then_agent` checks the exact value
-  where the order is defined. A MakeInvalid or a dropped dirty copy makes memory the
-  reference model's value, so an I/O write that memory already holds can be placed a
-  second time at its B, and both values then stay possible until a transfer tells them
-  apart.
+  where the order is defined. After a MakeInvalid that drops a dirty copy the reference
+  model takes memory as the line's value, so an I/O write that memory already holds can
+  be placed a second time at its B, and both values then stay possible until a transfer
+  tells them apart.
 - An atomic whose old word is the same under several values the line may still hold
   leaves the result of each possible, and its memory write is then not compared with a
   single result. This happens only where an I/O write to the line is not yet known to be
   done.
-- `make pnr` has not been run to completion. The pnr build, near the smallest
-  configuration, has 87,991 cells, so the units are laid out one at a time, and a path between units is timed
-  only against the port budgets. Only nhn_req_pipe has been started, and it had not
-  finished routing, so neither routing, DRC nor post-route timing is known for any unit.
+- `make pnr` has passed for nhn_rsp_in only. The other units have not finished or not
+  been started, so routing, router DRC and post-route timing are unknown for them. The
+  pnr build has 87,991 cells, so the units are laid out one at a time and a path between
+  units is timed only against the port budgets.
 - `make gls` (the `smoke` test on the pnr netlist) has not finished building, so it
   has no result. `make gls-x` passes.
 - At the fast corner (BC), OpenSTA reports that the timing arcs of the XOR and XNOR
   cells of the platform's FF library are not found in the SS library cells (STA-1111),
   so the fast-corner delays of those cells are in doubt.
-- `.ci/run` passes in about 21 minutes with four jobs, but its CPU time (about 80
-  minutes) would take about 40 minutes on two cores, past the half-hour aim. The test
-  step and three slow mutants (M21, M23, M27) take most of it.
+- `.ci/run` uses four jobs, and its CPU time, most of it in the test step and a few
+  slow mutants, would take well past the half-hour aim on two cores.
 - The protocol model is cut down to finish within five minutes. Requests on both
   lines, and three requests outstanding, did not finish in that time, so no request
   on one line meets an eviction or a request on the other and no three-party race is
