@@ -99,6 +99,7 @@ All units of the requirements are built.
 | `make regress` | the random tests of both builds (names starting with `random`, at the top and in the unit benches, and `long_reset`) on 20 seeds each from seed 101 (`REGRESS_SEEDS`, `REGRESS_FIRST`), with `JOBS` runs at a time, in build/regress; prints one line per failing seed with its first error and a summary (not part of CI) |
 | `make coverage` | merges the coverage data of the last full `make test` (running the test plan first if there is none for the current source), and reports the RTL's lines and branches per file against a goal of 90% and every cover point |
 | `make formal` | SymbiYosys bounded proofs on the formal build, and the same properties as concurrent assertions in a random Verilator run of the proof harness |
+| `make formal-deep` | the cover task of the proof harness and a 30-cycle bounded proof, which take too long for CI (not part of CI) |
 | `make mutants` | the mutation table in dv/mutants.tsv; each mutant is applied to a copy, built in the bench of its catching test with the flags of `make test` under ccache, and run against that test; the catching tests must have passed in a `make test` of the current source |
 | `make model` | the rumur protocol and pipeline models (not part of CI) |
 | `make synth` | OpenROAD flow synthesis of both builds on ASAP7 (`SYNTH_BUILDS=small` for one), then area, macros, SF bits per tracked line counted from the netlist's macros, and setup timing at 450 MHz (not part of CI) |
@@ -212,11 +213,18 @@ only by the agents of the response's own lane. M31 to M35 (control unit), M36 to
 unit's own files once its tests passed. 39 rows are
 killed by their named tests and run in CI (`make mutants MUTANTS_ARGS=--ci`), most of
 them in the small build. M07 and M45 are waived as equivalent with the reason in the
-table. `make formal` passes: the bounded proof
-(depth 14) and its cover task, and the proof harness run in Verilator for two seeds
-(doc/verification.rst). `make model` passes both
-models (results in doc/models.rst). `make lint` and `make elab` pass on the large, small
-and formal builds and the two shipped builds respectively.
+table. `make formal` passes: the bounded proof to 18 cycles from reset, and the proof
+harness run in Verilator for two seeds (doc/verification.rst). `make formal-deep` (the
+cover task and a 30-cycle proof) has not been run to completion. `make model` passes
+both models (results in doc/models.rst).
+
+`make regress` has been run only in part, on the design before the last merge: the
+small build on 20 seeds (316 of 320 runs passed) and the large build on 3 seeds (47 of
+48 passed). Of the failures, `random_io` seed 112 (small) and `random_mix` seed 101
+(large) came from the reference model, which has been fixed, and both seeds joined
+the CI list. `random_io_bp` fell short of its burst floor on small seeds 102, 105 and
+118, and on a rerun after the merge 102 and 105 passed (see the known issues). `make lint` passes on the large, small, formal
+and pnr builds, and `make elab` on the large, small and pnr builds.
 
 ### Synthesis and timing
 
