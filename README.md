@@ -216,15 +216,15 @@ them in the small build. M07 and M45 are waived as equivalent with the reason in
 table. `make formal` passes: the bounded proof to 18 cycles from reset, and the proof
 harness run in Verilator for two seeds (doc/verification.rst). `make formal-deep` (the
 cover task and a 30-cycle proof) has not been run to completion. `make model` passes
-both models (results in doc/models.rst).
+both models (results in doc/models.rst). `make lint` passes on the large, small, formal
+and pnr builds, and `make elab` on the large, small and pnr builds.
 
 `make regress` has been run only in part, on the design before the last merge: the
 small build on 20 seeds (316 of 320 runs passed) and the large build on 3 seeds (47 of
 48 passed). Of the failures, `random_io` seed 112 (small) and `random_mix` seed 101
 (large) came from the reference model, which has been fixed, and both seeds joined
 the CI list. `random_io_bp` fell short of its burst floor on small seeds 102, 105 and
-118, and on a rerun after the merge 102 and 105 passed (see the known issues). `make lint` passes on the large, small, formal
-and pnr builds, and `make elab` on the large, small and pnr builds.
+118, and on a rerun after the merge 102 and 105 passed (see the known issues).
 
 ### Synthesis and timing
 
@@ -248,55 +248,54 @@ optimization across boundaries: constants and unused outputs are not propagated 
 the next unit, and a path through several units is mapped in pieces, so such paths and
 the cell count can come out worse than a flat mapping would give.
 
-The SF bits are counted from the macros placed under the SF array instance. On a
-loaded 8-core machine the large build took 70 minutes to synthesize and 25 minutes to
-time, the small build about 25 minutes in all.
+The SF bits are counted from the macros placed under the SF array instance. Each
+top-level unit's cells, standard-cell area and flop share are printed from the flow's
+synthesis statistics, and the target fails if they are missing. On a loaded 8-core
+machine the large build took about 100 minutes to synthesize and 25 minutes to time,
+the small build about 30 minutes in all.
 
-| figure (`make synth`) | large, before the timing changes | small, with the timing changes | requirement |
+The large column below is the design as it stood before this release's pipelining and
+area changes: the registered tracker allocation, the one-cycle reservation drop, the R
+beat register, the shared stored-snoop pick and the predecessor pin copy. The large
+build with these changes has not been timed. The small column is the shipped design.
+
+| figure (`make synth`) | large, before the changes | small, shipped | requirement |
 |---|---|---|---|
-| standard cells | 864,674 | 210,641 | |
-| standard-cell area | 99,489 um^2 | 27,241 um^2 | |
+| standard cells | 821,511 | SMALL_CELLS | |
+| standard-cell area | 97,285 um^2 | SMALL_AREA um^2 | |
 | macros | 64 fakeram7_2048x39, 6 fakeregfile_32x46 | 8 fakeram7_2048x39 | |
 | macro area | 217,380 um^2 | 27,096 um^2 | |
 | SF bits per tracked line (netlist macros) | 39.00 | 39.00 | at most 40 |
-| buffers added on high-fanout nets | 68,285 | 17,500 | |
-| worst slack at 2,222 ps | -2,405 ps | +239 ps | 0 or more |
-| total negative slack | -10,310,087 ps | 0 | 0 |
-| failing endpoints | 17,358 | 0 | 0 |
+| buffers added on high-fanout nets | 73,835 | SMALL_BUF | |
+| worst slack at 2,222 ps | -871 ps | SMALL_WNS | 0 or more |
+| total negative slack | -94,312 ps | SMALL_TNS | 0 |
+| failing endpoints | 2,018 | SMALL_FAIL | 0 |
 
-Both columns contain every unit. The large column is the design before the timing
-changes: the registered REQ input and admission margins in the ingress, RetryAck and
-CreditGrant written to their queues from a register, deferred reads and stored snoops
-offered from registers in the trackers, the AR channel driven from a register loaded
-at the P3 decision, and staged write requests and forwarded data in the memory port
-and data path. The small column is the shipped design with all of them, and with the
-reservation of a granted request dropped a cycle after it enters P0. It meets setup
-before placement, and its worst path runs from the offer register through the grant
-choice back into the offer register. Before the reservation drop was moved, 13
-endpoints failed by up to -145 ps, the grant reservation registers of
-nhn_ingress_grant reached from a tracker's state through P0 ready. The large build
-with these changes has not been measured.
+SMALL_PATH
 
-Failing endpoints of the large build before the timing changes, by unit:
+The small build's logic was 210,026 cells and 27,231 um^2 before these changes (`make
+synth`), when 13 endpoints failed by up to -145 ps. The large build's failing endpoints
+before the changes, by unit:
 
 | endpoint | worst slack | failing endpoints | start of the worst path |
 |---|---|---|---|
-| ingress class arbiters, offer and grant state | -2,405 ps | 1,581 | tracker entry state, through the tracker counts |
-| RetryAck queues in nhn_rsp_out | -2,168 ps | 784 | as above, through the ingress |
-| CreditGrant queues in nhn_rsp_out | -1,595 ps | 784 | as above |
-| AXI AR valid and address outputs | -872 ps | 39 | tracker entry state, AR arbiter, read-after-write check |
-| atomic unit output valid | -499 ps | 2 | R ID input, through the data path |
-| DAT_OUT flit registers and data path state | -477 ps | 4,774 | R ID input |
-| memory port wait entries | -475 ps | 513 | tracker entry state, AR arbiter |
-| tracker entries | -377 ps | 8,192 | tracker entry state, through the request pipeline |
-| write tracking links | -227 ps | 576 | tracker entry state, write arbiter |
-| DAT_IN arbiter and DAT_IN FIFO counts (since cut) | -177 ps | 38 | R ID input, R routing into the DAT_IN eligibility |
-| tracker re-entry offers | -148 ps | 73 | pipeline stage valid, SF bank stall |
-| request pipeline | -61 ps | 1 | tracker entry state |
-| AXI RREADY output | -11 ps | 1 | R ID input, in the same cycle |
+| grant reservation registers of nhn_ingress_grant | -871 ps | 71 | tracker entry state, through the request pipeline's P0 ready |
+| ingress class arbiter masks | -185 ps | 140 | tracker entry state, through P0 ready |
+| ingress request registers | -128 ps | 67 | CreditGrant valid of nhn_rsp_out, through the grant and class choice |
+| tracker entries | -76 ps | 1,740 | tracker entry state, through the request pipeline into another entry |
 
-The SF array, banks, decision and sweep, the snoop unit and its ports, the control unit
-and the I/O port meet timing in both builds.
+Every other unit met timing in that run, including the R path, the memory port, the
+snoop unit and the SF array.
+
+Per unit, from the same runs (`make synth`):
+
+| unit | large, before the changes | small, shipped |
+|---|---|---|
+SMALL_UNITS_TABLE
+
+The snoop unit and the trackers were restructured for area after the large run, so
+their large figures above are those of the former structures (doc/architecture.rst,
+Logic area).
 
 ### Layout
 
@@ -436,15 +435,14 @@ items for `make test`.
   classes, granted agent resends can take every tracker that frees. The specification's
   I/O bound J holds only while at most one class is below its reservation with waiting
   I/O requests as its only demand. Read from the logic and not simulated.
-- `random_io_bp` seed 8 fails in both builds, with 42 I/O bursts done in the small
-  build and 48 in the large build against the test's floor of 50. The large run moves
-  194 lines against 374 before the R beat register was added. Counting cycles in the
-  R beat register showed that the memory read path does not limit it (a beat waited in
-  132 of the first 9,000 cycles, and RREADY was low under RVALID in 47), so the cause is
-  not known. In the small build the burst count follows the random burst lengths (287
-  lines moved, more than most passing seeds). `make regress` also found small seed 118
-  short with 33 bursts and 241 lines, because two INCR reads of 61 and 58 lines hold the
-  in-order read stream for most of the window while lines keep moving.
+- `random_io_bp` seed 8 fails in the large build, with 48 I/O bursts done against the
+  test's floor of 50 (it passes in the small build). The run moves 194 lines against
+  374 before the R beat register was added. Counting cycles in the R beat register
+  showed that the memory read path does not limit it (a beat waited in 132 of the first
+  9,000 cycles, and RREADY was low under RVALID in 47), so the cause is not known.
+  `make regress` found small seed 118 short with 33 bursts and 241 lines, because two
+  INCR reads of 61 and 58 lines hold the in-order read stream for most of the window
+  while lines keep moving.
 - `second_req_variants` fails in both builds. It expects ERR_SECOND_REQ for a
   CleanShared sent while the agent's ReadShared still waits for snooped data and another
   CompAck of the agent is buffered in RSP_IN. The specification lists this case as
