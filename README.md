@@ -348,13 +348,26 @@ The target fails on a missing report or report section, on an unrouted net, on a
 router DRC violation, or on negative setup or hold slack at either corner
 (scripts/pnr_report.py).
 
-The layout has been run for nhn_req_pipe only, and that run was still in detailed
-routing when this was written. The first pass of the detailed router ended with 1,815
-violations, and the router had started its second pass, so no final figure has been
-obtained for any unit. The
-figures below come from the finished stages of that run (`make pnr`, nhn_req_pipe).
-The global-routing database was timed with the steps of syn/pnr_report.tcl, with
-parasitics estimated from global routing in place of the extracted ones.
+Three units have been laid out to the end on the merged RTL before the round-robin
+mask of nhn_rr_arb was decoded from the grant index (a change that reaches the
+arbiters of nhn_rsp_out), and all three pass (`make pnr PNR_UNITS=...`):
+
+| figure (`make pnr`) | nhn_ctrl | nhn_rsp_in | nhn_rsp_out |
+|---|---|---|---|
+| standard cells | 2,407 | 678 | 2,097 |
+| standard-cell area | 311.1 um^2 | 97.2 um^2 | 306.4 um^2 |
+| die area | 802.2 um^2 | 302.9 um^2 | 851.0 um^2 |
+| utilization | 45.2% | 41.9% | 41.9% |
+| nets routed, unrouted | 3,075, 0 | 800, 0 | 2,257, 0 |
+| router DRC violations | 0 | 0 | 0 |
+| worst setup slack, WC | 740.2 ps | 1,001.2 ps | 742.7 ps |
+| worst hold slack, WC | 7.6 ps | 22.2 ps | 12.9 ps |
+| worst setup slack, BC | 845.0 ps | 1,306.0 ps | 821.5 ps |
+| worst hold slack, BC | 28.7 ps | 38.3 ps | 38.6 ps |
+
+nhn_req_pipe was run on the RTL before this release's changes and stopped in detailed
+routing, whose first pass ended with 1,815 violations. The figures below come from
+its finished stages, with parasitics estimated from global routing.
 
 | figure (`make pnr`, nhn_req_pipe, after global routing) | value |
 |---|---|
@@ -370,9 +383,8 @@ parasitics estimated from global routing in place of the extracted ones.
 | worst setup slack, BC | 505.3 ps |
 | worst hold slack, BC | 12.1 ps |
 
-The following figures have not been obtained for any unit: setup and hold slack at
-each corner after detailed routing with extracted parasitics, router DRC count, and
-routed nets. Nor has any figure been obtained for the other nine units.
+No layout figure has been obtained for nhn_snoop, nhn_ingress, nhn_trackers,
+nhn_mem_port, nhn_io_port or nhn_data_path.
 
 ### Gate-level simulation
 
@@ -476,8 +488,9 @@ items for `make test`.
   leaves the result of each possible, and its memory write is then not compared with a
   single result. This happens only where an I/O write to the line is not yet known to be
   done.
-- `make pnr` has passed for nhn_rsp_in only. The other units have not finished or not
-  been started, so routing, router DRC and post-route timing are unknown for them. The
+- `make pnr` has passed for nhn_ctrl, nhn_rsp_in and nhn_rsp_out only. nhn_req_pipe
+  stopped in detailed routing and the other six units have not been run, so routing,
+  router DRC and post-route timing are unknown for them. The
   pnr build has 87,991 cells, so the units are laid out one at a time and a path between
   units is timed only against the port budgets.
 - `make gls` (the `smoke` test on the pnr netlist) has not finished building, so it
