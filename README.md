@@ -261,17 +261,18 @@ build with these changes has not been timed. The small column is the shipped des
 
 | figure (`make synth`) | large, before the changes | small, shipped | requirement |
 |---|---|---|---|
-| standard cells | 821,511 | SMALL_CELLS | |
-| standard-cell area | 97,285 um^2 | SMALL_AREA um^2 | |
+| standard cells | 821,511 | 203,640 | |
+| standard-cell area | 97,285 um^2 | 26,657 um^2 | |
 | macros | 64 fakeram7_2048x39, 6 fakeregfile_32x46 | 8 fakeram7_2048x39 | |
 | macro area | 217,380 um^2 | 27,096 um^2 | |
 | SF bits per tracked line (netlist macros) | 39.00 | 39.00 | at most 40 |
-| buffers added on high-fanout nets | 73,835 | SMALL_BUF | |
-| worst slack at 2,222 ps | -871 ps | SMALL_WNS | 0 or more |
-| total negative slack | -94,312 ps | SMALL_TNS | 0 |
-| failing endpoints | 2,018 | SMALL_FAIL | 0 |
+| buffers added on high-fanout nets | 73,835 | 15,606 | |
+| worst slack at 2,222 ps | -871 ps | +424 ps (no failing endpoint) | 0 or more |
+| total negative slack | -94,312 ps | 0 | 0 |
+| failing endpoints | 2,018 | 0 | 0 |
 
-SMALL_PATH
+The small build meets setup before placement. Its worst paths run from a tracker's
+state into the grant registers of nhn_ingress_grant, with 424 ps to spare.
 
 The small build's logic was 210,026 cells and 27,231 um^2 before these changes (`make
 synth`), when 13 endpoints failed by up to -145 ps. The large build's failing endpoints
@@ -289,13 +290,29 @@ snoop unit and the SF array.
 
 Per unit, from the same runs (`make synth`):
 
-| unit | large, before the changes | small, shipped |
-|---|---|---|
-SMALL_UNITS_TABLE
+| unit | large, before the changes | large, merged changes | small, shipped |
+|---|---|---|---|
+| u_trackers | 216,095 cells, 21,760 um^2 | 174,961 cells, 18,312 um^2 | 35,610 cells, 3,812 um^2 |
+| u_snoop | 193,978 cells, 20,935 um^2 | 49,284 cells, 6,696 um^2 | 8,418 cells, 1,147 um^2 |
+| u_data_path | 166,419 cells, 22,624 um^2 | 173,673 cells, 23,297 um^2 | 67,654 cells, 9,404 um^2 |
+| u_io_port | 69,881 cells, 8,686 um^2 | 69,925 cells, 8,658 um^2 | 42,201 cells, 5,556 um^2 |
+| u_req_pipe | 58,729 cells, 8,131 um^2 | 58,736 cells, 8,119 um^2 | 12,803 cells, 1,848 um^2 |
+| u_mem_port | 52,064 cells, 6,701 um^2 | 52,015 cells, 6,686 um^2 | 16,873 cells, 2,152 um^2 |
+| u_ingress | 34,194 cells, 4,493 um^2 | 34,307 cells, 4,562 um^2 | 11,761 cells, 1,586 um^2 |
+| u_rsp_out | 17,901 cells, 2,540 um^2 | 18,144 cells, 2,548 um^2 | 4,198 cells, 610 um^2 |
+| u_rsp_in | 6,521 cells, 904 um^2 | 6,687 cells, 913 um^2 | 1,420 cells, 198 um^2 |
+| u_ctrl | 5,483 cells, 713 um^2 | 5,492 cells, 714 um^2 | 2,411 cells, 333 um^2 |
+| sum of the units | 821,265 cells, 97,487 um^2 | 643,224 cells, 80,506 um^2 | 203,349 cells, 26,645 um^2 |
 
-The snoop unit and the trackers were restructured for area after the large run, so
-their large figures above are those of the former structures (doc/architecture.rst,
-Logic area).
+The middle column is a synthesis of the large build with the registered allocation,
+the predecessor pin copy, the one-cycle reservation drop, the R beat register and the
+shared stored-snoop pick merged, before the registered pick requests, the decoded
+round-robin mask and the Evict reserve rule were added. Its units sum to 22% fewer
+cells and 17% less area than before, most of it in the snoop unit (a quarter of its
+former cells) and the trackers. Its timing run had not finished when this was
+written. The per-unit figures are summed from the synthesis statistics, without the macros, the
+few cells at the top level and the buffers of the timing run, so their sums differ
+slightly from the totals of the first table.
 
 ### Layout
 
