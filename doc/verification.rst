@@ -238,9 +238,10 @@ Results
 ~~~~~~~
 
 The figures below are those of ``make coverage`` in a ``.ci/run`` on a fresh clone. They
-merge the data of 274 of the 277 tests of the plan, unit benches included. The three
-tests that fail as listed known issues (``io_qos_class`` in both builds and
-``random_mix`` seed 12 in the large build) leave no data. The benches are built with
+merge the data of 293 of the 299 tests of the plan, unit benches included. The six
+tests that fail as listed known issues (``second_req_variants`` and
+``retry_drain_reserve`` in both builds, ``agent_bound_io_waiting`` in the small build
+and ``random_io_bp`` seed 8 in the large build) leave no data. The benches are built with
 ``--output-split-cfuncs 1000`` and ``OPT_SLOW=-O0``, because without them the coverage
 registration function of the large testbench alone did not compile within 90 minutes.
 Exclusions and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 points).
@@ -254,19 +255,17 @@ Exclusions and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 po
      - Figure
      - Goal
    * - Lines
-     - 2303
-     - 2303
+     - 2375
+     - 2375
      - 100.0%
      - 90%
    * - Branches
-     - 1929
-     - 1930
-     - 99.9%
+     - 1982
+     - 1982
+     - 100.0%
      - 90%
 
-The branch not hit in that run is a granted Evict that is bounced again, which
-``evict_grant_bounce`` now reaches, and the figures above were not measured again
-after that test was added. Every cover point is
+Every cover point is
 hit. The I/O slot reservation is counted by the cover points ``c_io_reserve_*`` in
 ``dv/cover/nhn_cover_io_slots.sv``, because the line counters of the arms of
 ``slot_reserve`` that end in a return never count.
