@@ -141,17 +141,17 @@ the size of build/, and a step that fails on a full disk says so.
 
 The step times below were measured with
 `env -i PATH=$PATH HOME=$(mktemp -d) CI=true bash .ci/run` on a fresh clone, with four
-jobs on an 8-core machine running one synthesis job beside it. The run passed in
-1,232 s, and build/ peaked at about 1.46 GB.
+jobs on an 8-core machine running a synthesis and three layout jobs beside it. The run
+passed in about 1,330 s, and build/ peaked at about 1.46 GB.
 
 | step | wall-clock | CPU |
 |---|---|---|
-| lint | 46 s | 59 s |
+| lint | 31 s | 47 s |
 | elab | 43 s | 54 s |
-| test (277 tests, 274 pass, 3 fail as listed known issues) | 428 s | 2,407 s |
-| coverage | 15 s | 15 s |
-| mutants (40 CI rows, all killed) | 601 s | 2,087 s |
-| formal | 98 s | 215 s |
+| test (299 tests, 293 pass, 6 fail as listed known issues) | 528 s | 2,288 s |
+| coverage | 17 s | 17 s |
+| mutants (39 CI rows, all killed) | 583 s | 2,052 s |
+| formal | 123 s | 209 s |
 
 On two idle cores the CPU time alone would come to about 40 minutes, past the
 half-hour aim. Most mutants take 10 s to 70 s, but M21, M23 and M27 take about 440 s
