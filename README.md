@@ -256,20 +256,26 @@ the small build about 30 minutes in all.
 
 The large column below is the design as it stood before this release's pipelining and
 area changes: the registered tracker allocation, the one-cycle reservation drop, the R
-beat register, the shared stored-snoop pick and the predecessor pin copy. The large
-build with these changes has not been timed. The small column is the shipped design.
+beat register, the shared stored-snoop pick and the predecessor pin copy. The middle
+column is the large build with those changes merged, before the registered pick
+requests, the decoded round-robin mask and the Evict reserve rule were added. Its 237
+failing endpoints are all in the ingress: the grant offer registers of
+nhn_ingress_grant (-196 ps, from a tracker's state), the class arbiter masks (-143 ps,
+from a CreditGrant queue register of nhn_rsp_out through the grant choice) and the
+request registers (-84 ps). The tracker entries, the R path and the snoop unit meet
+timing in it. The small column is the shipped design.
 
-| figure (`make synth`) | large, before the changes | small, shipped | requirement |
-|---|---|---|---|
-| standard cells | 821,511 | 203,640 | |
-| standard-cell area | 97,285 um^2 | 26,657 um^2 | |
-| macros | 64 fakeram7_2048x39, 6 fakeregfile_32x46 | 8 fakeram7_2048x39 | |
-| macro area | 217,380 um^2 | 27,096 um^2 | |
-| SF bits per tracked line (netlist macros) | 39.00 | 39.00 | at most 40 |
-| buffers added on high-fanout nets | 73,835 | 15,606 | |
-| worst slack at 2,222 ps | -871 ps | +424 ps (no failing endpoint) | 0 or more |
-| total negative slack | -94,312 ps | 0 | 0 |
-| failing endpoints | 2,018 | 0 | 0 |
+| figure (`make synth`) | large, before the changes | large, merged changes | small, shipped | requirement |
+|---|---|---|---|---|
+| standard cells | 821,511 | 643,470 | 203,640 | |
+| standard-cell area | 97,285 um^2 | 80,304 um^2 | 26,657 um^2 | |
+| macros | 64 fakeram7_2048x39, 6 fakeregfile_32x46 | as before | 8 fakeram7_2048x39 | |
+| macro area | 217,380 um^2 | 217,380 um^2 | 27,096 um^2 | |
+| SF bits per tracked line (netlist macros) | 39.00 | 39.00 | 39.00 | at most 40 |
+| buffers added on high-fanout nets | 73,835 | 52,570 | 15,606 | |
+| worst slack at 2,222 ps | -871 ps | -196 ps | +424 ps (no failing endpoint) | 0 or more |
+| total negative slack | -94,312 ps | -17,923 ps | 0 | 0 |
+| failing endpoints | 2,018 | 237 | 0 | 0 |
 
 The small build meets setup before placement. Its worst paths run from a tracker's
 state into the grant registers of nhn_ingress_grant, with 424 ps to spare.
@@ -309,8 +315,7 @@ the predecessor pin copy, the one-cycle reservation drop, the R beat register an
 shared stored-snoop pick merged, before the registered pick requests, the decoded
 round-robin mask and the Evict reserve rule were added. Its units sum to 22% fewer
 cells and 17% less area than before, most of it in the snoop unit (a quarter of its
-former cells) and the trackers. Its timing run had not finished when this was
-written. The per-unit figures are summed from the synthesis statistics, without the macros, the
+former cells) and the trackers. The per-unit figures are summed from the synthesis statistics, without the macros, the
 few cells at the top level and the buffers of the timing run, so their sums differ
 slightly from the totals of the first table.
 
@@ -433,13 +438,13 @@ on the netlist has not been obtained. The same test passes on the RTL of the pnr
 Each line names what fails or is missing and why. dv/known_issues.txt lists the same
 items for `make test`.
 
-- Setup timing at 450 MHz of the large build has been measured only on the design
-  before this release's pipelining changes, where it fails by -871 ps at 2,018
-  endpoints (`make synth`, see Synthesis and timing). The worst paths run from a
-  tracker's state through P0 ready into the grant reservation registers, which the
-  one-cycle reservation drop takes off that path, and into the class arbiters and the
-  tracker entries, which the registered allocation shortens. None of this has been
-  confirmed by a synthesis of the large build.
+- Setup timing at 450 MHz fails in the large build by -196 ps at 237 endpoints, all in
+  the ingress (`make synth` of the merged changes, before the last three, see Synthesis
+  and timing). The worst paths run from a tracker's state into the grant offer
+  registers and from a CreditGrant queue register through the grant choice into the
+  class arbiter masks. Before this release's changes it failed by -871 ps at 2,018
+  endpoints. The shipped RTL, whose round-robin mask is decoded from the grant index,
+  has not been timed in the large build.
 - The stored snoop pick of the snoop unit now works from registered requests and the
   round-robin mask is decoded from the grant index. A unit-level estimate before the
   mask change was 170 ps short of 2.22 ns, and an estimate of the mask change alone met
