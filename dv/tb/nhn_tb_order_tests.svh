@@ -500,13 +500,13 @@
     endtask
 
     // The second request's outcome on each side of the rule in the error list: refused while
-    // the first waits for its data, or for its CompAck with no CompAck of the agent buffered;
-    // either outcome while another CompAck is buffered; never refused once the first request's
-    // own CompAck has been sent; and one of two requests sent together.
+    // the first waits for its data or its CompAck and no CompAck of the agent can be buffered;
+    // either outcome while another CompAck can be buffered; never refused once the first
+    // request's own CompAck has been sent; and one of two requests sent together.
     task test_second_req_variants();
       int a = NumAgents - 1;
       req_op_e wrong[3] = '{REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
-      int offsets[6] = '{-1, 0, 1, 2, 3, 4};
+      int offsets[9] = '{-40, -1, 0, 1, 2, 3, 4, 8, 16};
       int classes[3][2] = '{'{2, 0}, '{1, 1}, '{0, 3}};
       wait_init();
       mark_errors();
@@ -555,8 +555,10 @@
       expect_state(a, line, CS_I, {what, ", probe"});
     endtask
 
-    // the first request waits for forwarded data while another CompAck of the agent is sent
-    // near the second request
+    // The first request waits for forwarded data while another CompAck of the agent is sent
+    // near the second request. Refusal is required only when that CompAck cannot be in the
+    // RSP_IN buffer: its credit was back before the second request, or it left 8 or more cycles
+    // after it, once the second request has passed the pipeline.
     task refused_while_data_owed(int a, int offset, int k);
       nhn_tb_agent agent = env.agents[a];
       int holder = (a + 1) % NumAgents;
@@ -566,6 +568,8 @@
       nhn_tb_txn other;
       nhn_tb_txn first;
       nhn_tb_txn second;
+      bit must_refuse;
+      string outcome;
       string what = $sformatf("second request while data is owed, other CompAck at offset %0d",
                               offset);
 
@@ -580,7 +584,9 @@
         agent.ack_release[other.trk] = now + 1;
         wait_cycles(-offset);
       end
+      must_refuse = (offset < 0 && agent.rspi_credits == RspInCredits) || offset >= 8;
       second = agent.inject_request(REQ_CLEAN_SHARED, addr, 0);
+      if (!must_refuse) second.may_pass = 1;
       if (offset >= 0) begin
         wait_cycles(offset);
         agent.ack_release[other.trk] = now + 1;
@@ -589,8 +595,8 @@
       if (first.done) fail($sformatf("setup: %s: first request done with the snoop held", what));
 
       // A missed request waits behind the first and then runs, and its line is left undefined.
-      if (!second.done) begin
-        fail($sformatf("%s: not refused, and still waiting after 300 cycles", what));
+      if (!second.done && must_refuse) begin
+        fail($sformatf("%s: not refused although no CompAck of the agent was buffered", what));
         second.may_pass = 1;
       end
       env.agents[holder].hold_snp = 0;
@@ -599,8 +605,9 @@
       agent.ack_release.delete();
       wait_until_done(second, 2000, what);
       wait_cycles(20);
-      $display("RESULT second_req_variants data owed, offset %0d: %s", offset,
-               second.err ? "refused" : "missed");
+      outcome = second.err ? "refused" : "missed";
+      if (must_refuse) outcome = {outcome, ", refusal required"};
+      $display("RESULT second_req_variants data owed, offset %0d: %s", offset, outcome);
       wait_reports(100);
       if (second.err) expect_report(what, ERR_SECOND_REQ, a, ADDR_EXACT, addr);
       else expect_no_report(what);
