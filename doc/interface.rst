@@ -957,6 +957,13 @@ RSP_OUT and DAT_OUT traffic and resends within S.
   tracker its grant holds may still be draining when the grant is sent, and it
   frees within H.
 
+An agent that withholds its SNP, RSP_OUT or DAT_OUT credits delays only the
+transactions that must send to it, and the trackers of those transactions stay
+busy. Every bound above still holds for the other agents, with H and S measured
+on their own traffic while every agent returns its credits, as long as the
+busy trackers leave at least one tracker beyond the eviction reserve and the
+reservations of the classes with demand.
+
 With the same agents and the I/O port idle, an agent of the formal build that holds a
 retried request and no grant of its class receives a CreditGrant of that class within
 128 cycles.

@@ -124,10 +124,17 @@ function longint unsigned grant_bound(int c);
   return (reserved < aged) ? reserved : aged;
 endfunction
 
-// every rule of the grant bound, for the classes the case retried
-function void expect_bound(string what, bit classes[NumClasses]);
+// Every rule of the grant bound, for the classes the case retried. H and S are those of the
+// run unless given.
+function void expect_bound(string what, bit classes[NumClasses], longint unsigned hold = 0,
+                           longint unsigned resend = 0);
   longint unsigned worst[NumClasses];
+  bit given = hold != 0;
   measure_hold();
+  if (given) begin
+    bound_hs = hold + resend;
+    $display("RESULT %s bound from H %0d S %0d", what, hold, resend);
+  end
   foreach (worst[c]) worst[c] = 0;
   foreach (flood_txns[k]) begin
     nhn_tb_txn txn = flood_txns[k];
@@ -142,7 +149,8 @@ function void expect_bound(string what, bit classes[NumClasses]);
     if (ack_cycle(txn) - granted > worst[txn.qos]) worst[txn.qos] = ack_cycle(txn) - granted;
   end
   // A granted request completes within S + H of its CreditGrant by the definitions of S and
-  // H, since H includes the time it waits in its slot, so that rule is reported and not judged.
+  // H, since H includes the time it waits in its slot, so that rule is judged only against a
+  // given H and S.
   for (int c = 0; c < NumClasses; c++) begin
     $display(
         "RESULT %s class %0d RetryAck %0d grant wait max %0d mean %0d bound %0d, done after CreditGrant max %0d bound %0d, class gap %0d bound %0d, reservation span %0d bound %0d, other agents first %0d",
@@ -153,6 +161,9 @@ function void expect_bound(string what, bit classes[NumClasses]);
     if (!classes[c]) continue;
     if (retry_stats.wait_count[c] == 0)
       fail($sformatf("%s: class %0d was never retried, so the case was not reached", what, c));
+    if (given && worst[c] > resend + 2 * hold)
+      fail($sformatf("%s: a class %0d granted request completed %0d cycles after its CreditGrant, bound %0d",
+                     what, c, worst[c], resend + 2 * hold));
     if (retry_stats.wait_max[c] > grant_bound(c))
       fail($sformatf("%s: class %0d waited %0d cycles for a grant, bound %0d", what, c,
                      retry_stats.wait_max[c], grant_bound(c)));

@@ -152,7 +152,8 @@
       release_all_acks();
     endtask
 
-    // agent 0 withholds its RSP_OUT credit while the others stream misses into four SF sets
+    // Agent 0 withholds its RSP_OUT credit while the others stream misses into four SF sets.
+    // H and S come from the same stream run first with every credit returned.
     task test_rspo_held_credit();
       bit every[NumClasses] = '{1, 1, 1, 1};
       nhn_tb_txn held_txns[$];
@@ -162,10 +163,24 @@
       int unsigned waited = 0;
       int unsigned open = 0;
       longint unsigned longest = 0;
+      longint unsigned free_hold;
+      longint unsigned free_resend;
       retry_setup("rspo_held_credit");
       mark_errors();
       stream_sets = 4;
       stream_tag_base = 600;
+
+      // every credit returned
+      flood_mixed = 1;
+      for (int a = 1; a < NumAgents; a++) flood_on[a] = 1;
+      flood(3000);
+      flood_stop();
+      measure_hold();
+      free_hold = hold_max;
+      free_resend = retry_stats.resend_max;
+      retry_stats.check_settled("other agents with every credit returned");
+      flood_txns.delete();
+      retry_stats.clear();
 
       stalled.rspo_busy_pct = 100;
       for (int k = 0; k < int'(stalled.rspo_slots); k++)
@@ -221,10 +236,13 @@
       $display("RESULT rspo_held_credit %0d requests, longest %0d cycles from commit to data, %0d of agent 0 open",
                flood_txns.size(), longest, open);
       if (open == 0) fail("case not reached: agent 0 had no request waiting behind its RSP_OUT");
-      // agent 0's own requests are kept out of H and the bound
+      // agent 0's own requests are kept out of the bound
       held_txns = flood_txns;
       flood_txns = held_txns.find(txn) with (txn.agent != 0);
-      expect_bound("agent 0 holding its RSP_OUT credit", every);
+      expect_bound("agent 0 holding its RSP_OUT credit", every, free_hold, free_resend);
+      if (hold_max > free_hold)
+        fail($sformatf("other agents held a tracker for %0d cycles with agent 0 holding its RSP_OUT credit, %0d with every credit returned",
+                       hold_max, free_hold));
       flood_txns = held_txns;
 
       stalled.rspo_busy_pct = 0;
