@@ -211,14 +211,14 @@ from the specification and the architecture document.
      - major
      - None yet. A rotating pointer per SNP port over the shared arbiter's
        requests is the proposed fix. Listed as a known issue.
-     - none
+     - ``stored_snoop_starvation`` in both builds
    * - T3
      - A response names a tracker that was reused for a request without snoops.
        ERR_NOT_SNOOPED logs the line of the tracker's last snoop, or an unreset
        payload if it never snooped.
      - minor
      - None yet. Listed as a known issue.
-     - none
+     - ``err_not_snooped_address`` in both builds
    * - T4
      - A retried request still counts as outstanding under the second-request
        table, so its own resend would be refused, and a real second request sent

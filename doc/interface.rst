@@ -502,6 +502,15 @@ otherwise ``DATI_COPY_BACK`` with ``dirty`` set only if it is still in M or O.
 After WriteBackFull the agent is in I. After WriteCleanFull it is in E if it was
 in M, in S if it was in O, and otherwise unchanged.
 
+A snoop that cannot be sent to an agent in the cycle the home decides it, because
+the agent's SNP port has no credit or is busy, waits in the home. Snoops to one
+agent may leave in any order, because two live snoops are never for the same
+line, but a waiting snoop is passed by at most T - 1 snoops of other transactions
+to the same agent, where T is ``NumTrackers``. Its wait is therefore bounded by the
+credits that the agent returns. The copies of a snoop to several agents are
+decided in one cycle and none leaves before it, so the bound also holds when it
+is counted from the cycle in which the first copy is sent.
+
 SF entry
 --------
 
@@ -1380,7 +1389,9 @@ The logged source is the agent that sent the flit, the requester for
 ``ERR_MEM_READ`` (``NumAgents`` for the I/O port), and 0 for ``ERR_MEM_WRITE``. The
 logged address is the request's address for an error on REQ, the line of the named
 tracker for ``ERR_NOT_SNOOPED``, for ``ERR_BAD_ACK`` (the line it held last, if it is
-idle) and for the memory errors, and 0 for every other error.
+idle) and for the memory errors, and 0 for every other error. The tracker named by
+an ``ERR_NOT_SNOOPED`` response is live, and its line is that of the request it
+serves when the response is checked, also when that request sent no snoop.
 
 When several errors are found in one cycle, the log takes the first in this order:
 REQ (ingress), RSP_IN, snoop responses, CompAck and memory read errors, DAT_IN, and

@@ -2353,6 +2353,7 @@ package nhn_tb_test_pkg;
     `include "nhn_tb_retry_tests.svh"
     `include "nhn_tb_ctl_tests.svh"
     `include "nhn_tb_cover_tests.svh"
+    `include "nhn_tb_snoop_order_tests.svh"
 
     // every atomic on an uncached, dirty, shared and clean line, each result read back
     task test_atomic_ops();
@@ -2565,6 +2566,8 @@ package nhn_tb_test_pkg;
         "atomic_counter": test_atomic_counter();
         "atomic_err": test_atomic_err();
         "atomic_corners": test_atomic_corners();
+        "stored_snoop_starvation": test_stored_snoop_starvation();
+        "err_not_snooped_address": test_err_not_snooped_address();
         default: begin
           run_atomic_test(name, found);
           if (!found) run_retry_test(name, found);
