@@ -8,10 +8,10 @@
       return count;
     endfunction
 
-    // Two agents offer one SNP slot each and return it slowly, the second four times as often
-    // as the first, while MakeUnique requests from the other agents keep most trackers waiting
-    // for them. Every line is also held by a prompt agent, whose copy of the snoop leaves no
-    // earlier than the home decides it.
+    // Two agents offer one SNP slot each and return it slowly, the second about three times
+    // as often as the first, while MakeUnique requests from the other agents keep most
+    // trackers waiting for them. Every line is also held by a prompt agent, whose copy of the
+    // snoop leaves no earlier than the home decides it.
     task test_stored_snoop_starvation();
       int prompt = 0;
       int slow[2] = '{1, 2};
