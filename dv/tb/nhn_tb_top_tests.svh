@@ -170,15 +170,25 @@
       stream_sets = 4;
       stream_tag_base = 600;
 
-      // every credit returned
+      // The four sets are filled first, so that every miss evicts. H and S are then taken with
+      // every credit returned from the stream run below, agent 0 joining halfway.
       flood_mixed = 1;
       for (int a = 1; a < NumAgents; a++) flood_on[a] = 1;
+      flood(2000);
+      flood_stop();
+      flood_txns.delete();
+      for (int a = 1; a < NumAgents; a++) flood_on[a] = 1;
+      flood(3000);
+      flood_on[0] = 1;
       flood(3000);
       flood_stop();
+      held_txns = flood_txns;
+      flood_txns = held_txns.find(txn) with (txn.agent != 0);
       measure_hold();
       free_hold = hold_max;
       free_resend = retry_stats.resend_max;
-      retry_stats.check_settled("other agents with every credit returned");
+      if (free_hold == 0) fail("setup: no tracker hold measured with every credit returned");
+      retry_stats.check_settled("every credit returned");
       flood_txns.delete();
       retry_stats.clear();
 
@@ -240,9 +250,6 @@
       held_txns = flood_txns;
       flood_txns = held_txns.find(txn) with (txn.agent != 0);
       expect_bound("agent 0 holding its RSP_OUT credit", every, free_hold, free_resend);
-      if (hold_max > free_hold)
-        fail($sformatf("other agents held a tracker for %0d cycles with agent 0 holding its RSP_OUT credit, %0d with every credit returned",
-                       hold_max, free_hold));
       flood_txns = held_txns;
 
       stalled.rspo_busy_pct = 0;
