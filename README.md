@@ -449,13 +449,19 @@ items for `make test`.
   round-robin mask is decoded from the grant index. A unit-level estimate before the
   mask change was 170 ps short of 2.22 ns, and an estimate of the mask change alone met
   it with 219 ps to spare. Neither has been confirmed by `make synth`.
-- A tracker that waits for one SNP port can be passed over every time the port frees,
-  as long as lower-numbered trackers keep storing snoops for the same agent, because
-  the shared pick is one round robin over the trackers rather than one per port. Found
-  by the design review (T2) and not reproduced by a test. A rotating pointer per port
-  is the proposed fix.
-- ERR_NOT_SNOOPED logs the line of the named tracker's last snoop, or an unreset
-  payload, when that tracker was reused for a request that sent no snoop (review T3).
+- `stored_snoop_starvation` fails in both builds. A snoop that waits for the SNP port of
+  an agent that returns its credit slowly is passed by up to 67 snoops of other
+  transactions to that agent in the small build and 256 in the large build, where the
+  specification allows NumTrackers - 1 (15 and 63). The shared pick is one round robin
+  over the trackers, which the picks for other ports move on, so lower-numbered trackers
+  that keep storing snoops for the agent go first (design review T2). A rotating pointer
+  per port is the proposed fix.
+- `err_not_snooped_address` fails in both builds. A SnpResp from an agent that was not
+  snooped, naming a live tracker whose request sent no snoop, is logged as ERR_IDLE_TRK
+  with address 0, where the specification gives ERR_NOT_SNOOPED with the line of that
+  request. The same response to a tracker that still waits for another agent's snoop
+  response is logged as ERR_NOT_SNOOPED with the right line, so the stale line of design
+  review T3 was not seen.
 - `agent_bound_io_waiting` fails in the small build: five class 0 CreditGrants go to
   other agents while one agent is owed a class 0 grant, where the specification allows
   N - 1 = 3. It passes in the large build, and the cause has not been found.
@@ -477,11 +483,6 @@ items for `make test`.
   `make regress` found small seed 118 short with 33 bursts and 241 lines, because two
   INCR reads of 61 and 58 lines hold the in-order read stream for most of the window
   while lines keep moving.
-- `second_req_variants` fails in both builds. It expects ERR_SECOND_REQ for a
-  CleanShared sent while the agent's ReadShared still waits for snooped data and another
-  CompAck of the agent is buffered in RSP_IN. The specification lists this case as
-  undetected, because forwarded data can reach the requester before the owner's
-  response reaches the home, so the test and the specification disagree.
 - The miss and hit latency is 6 cycles, the specification's limit, and the small
   build's SF-full streaming figures are 0.111 to 0.114 against 0.11, so neither has
   margin for another cycle on the miss path.
@@ -496,10 +497,6 @@ items for `make test`.
   unreachable state for want of invariants. The completion and grant bounds are
   checked only by the Verilator runs of the proof harness, and the harness leaves the
   I/O and APB ports idle (doc/verification.rst).
-- `rspo_held_credit` cannot fail on a slow stall of the other agents. The grant bound
-  of the specification takes H from the run itself, and its rules hold only while every
-  agent sinks its RSP_OUT and DAT_OUT traffic, so the specification gives no bound for
-  the other agents while one agent withholds its credit.
 - The DMA master's random tests accept either value of a line when an agent changed it
   after an I/O write to it was accepted. `io_write_then_agent` checks the exact value
   where the order is defined. After a MakeInvalid that drops a dirty copy the reference
