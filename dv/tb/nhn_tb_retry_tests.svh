@@ -156,8 +156,8 @@ function void expect_bound(string what, bit classes[NumClasses], longint unsigne
         "RESULT %s class %0d RetryAck %0d grant wait max %0d mean %0d bound %0d, done after CreditGrant max %0d bound %0d, class gap %0d bound %0d, reservation span %0d bound %0d, other agents first %0d",
         what, c, retry_stats.class_retries(c), retry_stats.wait_max[c],
         retry_stats.wait_count[c] ? retry_stats.wait_sum[c] / retry_stats.wait_count[c] : 0,
-        grant_bound(c), worst[c], bound_hs, retry_stats.span_one[c], class_bound(c),
-        retry_stats.span_reserve[c], 2 * bound_hs, retry_stats.others_max[c]);
+        grant_bound(c), worst[c], given ? resend + 2 * hold : bound_hs, retry_stats.span_one[c],
+        class_bound(c), retry_stats.span_reserve[c], 2 * bound_hs, retry_stats.others_max[c]);
     if (!classes[c]) continue;
     if (retry_stats.wait_count[c] == 0)
       fail($sformatf("%s: class %0d was never retried, so the case was not reached", what, c));

@@ -107,7 +107,9 @@
       foreach (decided[i, k]) begin
         int unsigned together = 0;
         if (sent[i][k] <= decided[i][k]) continue;
-        foreach (decided[j, n]) if (decided[j][n] <= decided[i][k] && sent[j][n] > decided[i][k]) together++;
+        foreach (decided[j, n]) begin
+          if (decided[j][n] <= decided[i][k] && sent[j][n] > decided[i][k]) together++;
+        end
         if (together > crowd) crowd = together;
       end
       foreach (slow[i])
