@@ -1389,9 +1389,10 @@ The logged source is the agent that sent the flit, the requester for
 ``ERR_MEM_READ`` (``NumAgents`` for the I/O port), and 0 for ``ERR_MEM_WRITE``. The
 logged address is the request's address for an error on REQ, the line of the named
 tracker for ``ERR_NOT_SNOOPED``, for ``ERR_BAD_ACK`` (the line it held last, if it is
-idle) and for the memory errors, and 0 for every other error. The tracker named by
-an ``ERR_NOT_SNOOPED`` response is live, and its line is that of the request it
-serves when the response is checked, also when that request sent no snoop.
+idle) and for the memory errors, and 0 for every other error. A snoop response that
+names a live tracker which did not snoop its agent is ``ERR_NOT_SNOOPED``, also when
+the tracker's request sent no snoop at all, and the line logged is that of the
+request the tracker serves when the response is checked.
 
 When several errors are found in one cycle, the log takes the first in this order:
 REQ (ingress), RSP_IN, snoop responses, CompAck and memory read errors, DAT_IN, and
