@@ -37,6 +37,7 @@
       quota[1] = NumTrackers - EvictReserve - 1 - quota[0];
       count[0] = (NumAgents > 4) ? 160 : 120;
       count[1] = 4 * count[0];
+      // An agent offers its slots only after a reset, so the home is reset again.
       foreach (slow[i]) env.agents[slow[i]].snp_slots = 1;
       reset_home(10);
       wait_init();
