@@ -2353,7 +2353,7 @@ package nhn_tb_test_pkg;
     `include "nhn_tb_retry_tests.svh"
     `include "nhn_tb_ctl_tests.svh"
     `include "nhn_tb_cover_tests.svh"
-    `include "nhn_tb_snoop_order_tests.svh"
+    `include "nhn_tb_snoop_bound_tests.svh"
 
     // every atomic on an uncached, dirty, shared and clean line, each result read back
     task test_atomic_ops();
