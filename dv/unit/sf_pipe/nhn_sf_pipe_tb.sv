@@ -755,10 +755,13 @@ module nhn_sf_pipe_tb;
     exp = decide(expected_pass.req.opcode, agent, line_tag(line), hit, hit_way, entry, connected);
 
     // ways a victim may come from
+    // A woken pass still holds the pin it took over from its predecessor, which names a way
+    // its line has left by now if the pass misses, so only the pins of other trackers count.
     pinned = '0;
     free_ways = '0;
     pointer_ways = '0;
     for (int index = 0; index < num_trk; index++) begin
+      if (expected_pass.has_trk && index == int'(expected_pass.trk)) continue;
       if (trk_tab[index].busy && !trk_tab[index].releasing && trk_tab[index].way_valid && line_set(
               trk_tab[index].line
           ) == set) begin
