@@ -283,8 +283,10 @@ package nhn_tb_pkg;
       if (io_pending[line].size() == 0) io_pending.delete(line);
     endfunction
 
-    // read data is the latest value, or that value with the oldest pending I/O writes applied,
-    // which are then known to be done
+    // Read data is the latest value, or that value with a run of the pending I/O writes applied,
+    // which are then known to be done. The run may skip the oldest writes that were taken
+    // before the last agent change, because the home may have placed them ahead of it, where
+    // the agent's full-line write replaced their bytes.
     function bit read_ok(line_t line, line_data_t data, line_strb_t mask = '1);
       line_data_t bases[$];
       int hits = 0;
@@ -305,13 +307,20 @@ package nhn_tb_pkg;
       end
       if (!io_pending.exists(line)) return 0;
       foreach (bases[b]) begin
-        line_data_t candidate = bases[b];
-        foreach (io_pending[line][k]) begin
-          candidate = merge(candidate, io_pending[line][k].data, io_pending[line][k].strobe);
-          if (same(candidate, data, mask)) begin
-            settle(line, bases[b]);
-            io_commit(line, io_pending[line][k].tag, 0, 1);
-            return 1;
+        for (int first = 0; first < io_pending[line].size(); first++) begin
+          line_data_t candidate = bases[b];
+          if (first > 0 && !(agent_change.exists(line) &&
+                             io_pending[line][first-1].accepted < agent_change[line]))
+            break;
+          for (int k = first; k < io_pending[line].size(); k++) begin
+            candidate = merge(candidate, io_pending[line][k].data, io_pending[line][k].strobe);
+            if (same(candidate, data, mask)) begin
+              int unsigned tag = io_pending[line][k].tag;
+              settle(line, bases[b]);
+              repeat (first) void'(io_pending[line].pop_front());
+              io_commit(line, tag, 0, 1);
+              return 1;
+            end
           end
         end
       end
