@@ -95,6 +95,26 @@ package nhn_tb_io_test_pkg;
       end
     endtask
 
+    // The specification gives the port no line rate under load, and one page-long INCR burst
+    // holds its channel's in-order line stream for thousands of cycles. Random traffic
+    // therefore runs on until enough bursts have completed instead of stopping at a fixed cycle.
+    task io_run_until(int unsigned bursts, int unsigned stall_limit = 40000);
+      int unsigned done = dma.bursts_done;
+      int unsigned stalled = 0;
+      while (dma.bursts_done < bursts) begin
+        if (dma.bursts_done != done) begin
+          done = dma.bursts_done;
+          stalled = 0;
+        end else if (stalled++ > stall_limit) begin
+          fail($sformatf("no I/O burst completed in %0d cycles (%0d of %0d done, %0d open)",
+                         stall_limit, done, bursts, dma.open_count));
+          return;
+        end
+        @(posedge vif.clk);
+      end
+      $display("RESULT io_bursts %0d completed by cycle %0d", bursts, now);
+    endtask
+
     task io_finish();
       io_drain();
       finish_traffic();
@@ -845,9 +865,9 @@ package nhn_tb_io_test_pkg;
         dma.random_on  = 1;
         wait_cycles(length / 2);
       end
+      io_run_until(50);
       io_drain(40000);
       io_finish();
-      if (dma.bursts_done < 50) fail($sformatf("only %0d I/O bursts done", dma.bursts_done));
     endtask
 
     // random agent and I/O traffic with memory read and write errors

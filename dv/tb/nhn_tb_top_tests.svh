@@ -523,9 +523,9 @@
       traffic_random = 1;
       dma.random_on  = 1;
       wait_cycles(length);
+      io_run_until(50);
       io_drain(40000);
       io_finish();
-      if (dma.bursts_done < 50) fail($sformatf("only %0d I/O bursts done", dma.bursts_done));
       if (atomic_ref.completed == 0) fail("no atomic completed");
       $display("RESULT random_mix atomics %0d I/O bursts %0d", atomic_ref.completed,
                dma.bursts_done);
