@@ -159,7 +159,8 @@ run_one() {
 export -f run_one
 OUT=$out
 export TEST_TIMEOUT SIM_ARGS OUT
-rm -f "$out"/*.status
+rm -f "$out"/*.status "$out/results.txt" "$out/failures.txt"
+touch "$out/results.txt" "$out/failures.txt"
 xargs -P "$JOBS" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3"' <"$out/plan.txt"
 
 # report
@@ -176,6 +177,7 @@ while read -r build bench name seed; do
   tag=${name//\//.}
   log=$out/$build.$tag.$seed.log
   result=$(awk '{print $4}' "$log.status" 2>/dev/null || echo missing)
+  echo "$build $bench $name $seed $result" >>"$out/results.txt"
   grep '^TARGET ' "$log" 2>/dev/null | sed "s/^TARGET /TARGET $build /" >>"$targets" || true
   if [[ $result == pass ]]; then
     passed=$((passed + 1))
@@ -188,7 +190,8 @@ while read -r build bench name seed; do
   elif [[ $regress -eq 1 ]]; then
     failed=$((failed + 1))
     first=$(grep -m 1 -E 'ERROR|Error|%Error|FAIL|Assertion' "$log" 2>/dev/null)
-    echo "FAIL $build $name seed $seed ($result): ${first:-no error line, see $log}"
+    is_known "$build" "$name" && result="$result, known issue"
+    echo "FAIL $build $name seed $seed ($result): ${first:-no error line, see $log}" >>"$out/failures.txt"
   else
     failed=$((failed + 1))
     if is_known "$build" "$name" && [[ $result != nobuild ]]; then
@@ -201,8 +204,21 @@ while read -r build bench name seed; do
   fi
 done <"$out/plan.txt"
 
+# one line per test with its failing seeds, then each failing run, also kept in summary.txt
 if [[ $regress -eq 1 ]]; then
-  echo "regress: $passed passed, $failed failed of $((passed + failed)) runs"
+  {
+    echo "regress summary: seeds $REGRESS_FIRST to $((REGRESS_FIRST + REGRESS_SEEDS - 1)), $JOBS jobs," \
+      "wall time $((SECONDS / 60)) min $((SECONDS % 60)) s"
+    awk '{key = $1 " " $3; runs[key]++; good[key] += ($5 == "pass")}
+         $5 != "pass" {bad[key] = bad[key] " " $4}
+         END {
+           for (key in runs)
+             printf "  %-36s %3d of %3d passed%s\n", key, good[key], runs[key],
+                    (key in bad) ? ", failed seeds" bad[key] : ""
+         }' "$out/results.txt" | sort
+    cat "$out/failures.txt"
+    echo "regress: $passed passed, $failed failed of $((passed + failed)) runs"
+  } | tee "$out/summary.txt"
   [[ $failed_setup -eq 0 && $failed -eq 0 && $passed -gt 0 ]]
   exit
 fi
