@@ -219,12 +219,28 @@ cover task and a 30-cycle proof) has not been run to completion. `make model` pa
 both models (results in doc/models.rst). `make lint` passes on the large, small, formal
 and pnr builds, and `make elab` on the large, small and pnr builds.
 
-`make regress` has been run only in part, on the design before the last merge: the
-small build on 20 seeds (316 of 320 runs passed) and the large build on 3 seeds (47 of
-48 passed). Of the failures, `random_io` seed 112 (small) and `random_mix` seed 101
-(large) came from the reference model, which has been fixed, and both seeds joined
-the CI list. `random_io_bp` fell short of its burst floor on small seeds 102, 105 and
-118, and on a rerun after the merge 102 and 105 passed (see the known issues).
+`make regress JOBS=3` ran every random test of both builds on seeds 101 to 120, 640 runs
+in all, on the design as of this paragraph. Every run passed, in 18 min 37 s of wall
+time on the shared machine with the benches served from the compiler cache. A build of
+the large testbench that misses the cache adds about 14 minutes.
+
+| testbench | large | small | wall time |
+|---|---|---|---|
+| before the fixes below | 313 of 320 | 313 of 320 | 44 min 12 s |
+| as of this paragraph | 320 of 320 | 320 of 320 | 18 min 37 s |
+
+The 14 failures of the first run came from the testbench, and none from the design.
+
+| test | build | seeds | cause | fix |
+|---|---|---|---|---|
+| `sf_pipe/random` | large | 117 | the bench counted a woken pass's own way pin against its victim, although on a miss that pin names a way its line has left | the pass's own pin is left out |
+| `random_io`, `random_mix` | large | 110, 120 | the reference model took the pending I/O writes of a line only as a prefix on top of an agent's full-line write, while the home had placed the oldest of them ahead of that write | a read may show a run that skips writes taken before the agent's write |
+| `random_io_bp` | large | 101, 103, 119 | fewer than 50 I/O bursts in the fixed window, a floor with no basis in the specification (see the known issues) | traffic runs until 50 bursts have completed |
+| `random_io_bp` | small | 102, 105, 107, 113, 114, 115, 118 | as above | as above |
+| `random_io` | large | 102 | as above | as above |
+
+Each seed that found a fault joined the CI list (`sf_pipe/random` 117, `random_io` 110,
+`random_mix` 120 and small `random_io_bp` 118).
 
 ### Synthesis and timing
 
