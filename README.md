@@ -517,11 +517,12 @@ items for `make test`.
   agent sinks its RSP_OUT and DAT_OUT traffic, so the specification gives no bound for
   the other agents while one agent withholds its credit.
 - The DMA master's random tests accept either value of a line when an agent changed it
-  after an I/O write to it was accepted. `io_write_then_agent` checks the exact value
-  where the order is defined. After a MakeInvalid that drops a dirty copy the reference
-  model takes memory as the line's value, so an I/O write that memory already holds can
-  be placed a second time at its B, and both values then stay possible until a transfer
-  tells them apart.
+  after an I/O write to it was accepted. This holds for reads before the write's B too,
+  where the write may show as placed ahead of an agent's full-line write and then counts
+  as overwritten. `io_write_then_agent` checks the exact value where the order is
+  defined. After a MakeInvalid that drops a dirty copy the reference model takes memory
+  as the line's value, so an I/O write that memory already holds can be placed a second
+  time at its B, and both values then stay possible until a transfer tells them apart.
 - An atomic whose old word is the same under several values the line may still hold
   leaves the result of each possible, and its memory write is then not compared with a
   single result. This happens only where an I/O write to the line is not yet known to be
