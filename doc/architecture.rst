@@ -171,8 +171,9 @@ Snoops decided at P4 go to the SNP ports in the P4 cycle. A deferred snoop (a
 victim or request that waited for a data buffer) is stored in the snoop unit
 and issued from there, as described under the snoop unit below. The P4 snoop
 goes straight out only in a cycle when the agent's port holds no stored snoop
-and has a credit, and otherwise is stored like a deferred one. Snoops to one
-agent may leave in any order, because two live snoops are never for the same
+and has a credit, and otherwise is stored like a deferred one. Stored snoops to
+one agent leave in the order in which they were stored. No other order between
+snoops to one agent is kept, because two live snoops are never for the same
 line.
 
 Second request from one agent
@@ -491,29 +492,39 @@ trackers by agents. A pending bit marks a target whose snoop has not yet been
 handed to its port, and an owed bit marks a target whose response is still due.
 The owed bits of a tracker are also its busy flag, so the payload needs no reset.
 
-Stored snoops leave through one round-robin arbiter over the trackers. It picks
-one tracker per cycle among those with a pending bit for an agent whose port is
-free, that is, holds no snoop or sends the one it holds in this cycle. The
-payload of that tracker is read once and loaded into the holding register of
-every free port it waits for, and those pending bits clear. Each port keeps its
-one held snoop until it has an SNP credit, so the SNP flit leaves from a
-register. A stored multicast therefore leaves to all its free ports in the same
-cycle, and stored snoops of different trackers leave at one tracker per cycle in
-total, which is the rate at which the unit takes requests. While a tracker
-keeps a free port, the round robin reaches it within one round over the
-trackers. The latency of a filter hit does not depend on this path, because its
-snoop leaves from P4.
+Stored snoops leave oldest first. For every pair of trackers one bit records
+which of the two took its snoop request first, and a tracker that takes a
+request becomes younger than all the others. Each cycle the oldest tracker with
+a pending bit for a free port is picked. A port is free when it holds no snoop
+or sends the one it holds in this cycle. The payload of the picked tracker is
+read once and loaded into the holding register of every free port it waits for,
+and those pending bits clear. Each port keeps its one held snoop until it has an
+SNP credit, so the SNP flit leaves from a register. A stored multicast therefore
+leaves to all its free ports in the same cycle, and stored snoops of different
+trackers leave at one tracker per cycle in total, which is the rate at which the
+unit takes requests. The latency of a filter hit does not depend on this path,
+because its snoop leaves from P4.
 
-The arbiter works from registered requests, because the free flags, the
-reduction of the pending bits and the round robin over every tracker do not fit
-in one cycle together. Each cycle a request bit per tracker is registered from
-its pending bits and the free flags, and the tracker picked in that cycle is
-left out. A stored snoop is therefore loaded into its port one cycle later than
-an unregistered pick would load it, at the earliest two cycles after its
-request is taken. A picked tracker still holds the pending bits it was
-registered with, because only its own pick clears them, but the port it wanted
-may have been loaded by the pick of the cycle before. Such a pick loads no port
-and leaves the round robin where it was, so the tracker keeps its turn.
+Every tracker that waits for a free port is a candidate, so the oldest one
+waiting for a port is also the oldest candidate whenever that port is free, and
+stored snoops reach each port in the order they were stored. A waiting snoop is
+therefore passed only by snoops stored before it, at most one per tracker. A
+round robin over the trackers would not give this, because a pick for another
+port can move it past a waiting tracker, and lower trackers that keep storing
+snoops for the same agent then reach the port first every time it frees.
+
+The pick works from registered requests, because the free flags, the reduction
+of the pending bits and the age compare over every tracker do not fit in one
+cycle together. Each cycle a request bit per tracker is registered from its
+pending bits and the free flags. The tracker picked in that cycle keeps only the
+requests of ports that were not free when its own request was registered,
+because its other free ports are loaded now. A stored snoop is therefore loaded
+into its port at the earliest two cycles after its request is taken. A port that
+frees in the cycle of a pick was not among the requests behind that pick and is
+left to the next one. Otherwise a younger snoop picked for another port could
+take it ahead of an older snoop that waits for it. A picked tracker whose port
+was loaded by the pick of the cycle before loads nothing and becomes a candidate
+again when the port frees.
 
 Responses arrive on the four RSP_IN lanes, and lane k carries only the agents
 whose index is k modulo 4. Each lane decodes its tracker index once and looks up
@@ -539,10 +550,10 @@ tracker that owes responses takes no new snoop.
    * - Port registers (held flit, valid, free flag, credit count)
      - 16 x 66
      - 4 x 62
-   * - Round-robin arbiters over the trackers
-     - 1
-     - 1
-   * - Registered arbiter requests
+   * - Age bits, one per pair of trackers
+     - 2,016
+     - 120
+   * - Registered pick requests
      - 64
      - 16
    * - Payload reads over all trackers
@@ -554,8 +565,9 @@ tracker that owes responses takes no new snoop.
 
 No structure is repeated per agent over the payload of every tracker. Beyond the
 storage, the logic that grows with trackers times agents is a few gates per bit
-of the two matrices (the arbiter requests, the load and forward selection, and
-the response update).
+of the two matrices (the pick requests, the load and forward selection, and the
+response update). The age bits and the oldest-first compare grow with the square
+of the trackers, at a few gates per pair.
 
 Snoop filter storage
 --------------------
@@ -837,7 +849,7 @@ so most of their cells are selection and comparison logic.
      - Response queues per agent, the RSP_IN buffers and the registers.
 
 The two structures that grew with trackers times agents or trackers times trackers
-were replaced. Stored snoops now leave through one round robin over the trackers
+were replaced. Stored snoops now leave through one pick over the trackers
 (described under the snoop unit), which takes the snoop unit from about 200,000 to
 about 45,000 cells in a generic Yosys mapping of the large build. A chained tracker
 now keeps its own copy of its predecessor's way pin, which removes the 64-way pin

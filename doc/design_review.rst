@@ -209,9 +209,16 @@ from the specification and the architecture document.
        port's pick, reaches a lower tracker first, so tracker 10 waits without
        bound.
      - major
-     - None yet. A rotating pointer per SNP port over the shared arbiter's
-       requests is the proposed fix. Listed as a known issue.
-     - none
+     - Stored snoops leave oldest first. One age bit per pair of trackers
+       orders their snoop requests, the pick takes the oldest tracker that waits
+       for a free port, and a port that frees in the cycle of a pick is left to
+       the next pick. Stored snoops then reach each port in the order they were
+       stored, so a waiting snoop follows at most ``NumTrackers`` - 1 others. A
+       per-port pointer was not taken, because a multicast picked for another
+       port can still load the port ahead of the pointer's tracker. The snoop
+       unit grows from 49,426 to 58,096 cells in a synthesis of the unit alone.
+     - ``snp_port_store_order`` in both builds, ``a_snp_port_store_order`` in
+       every test
    * - T3
      - A response names a tracker that was reused for a request without snoops.
        ERR_NOT_SNOOPED logs the line of the tracker's last snoop, or an unreset

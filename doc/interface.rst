@@ -502,6 +502,14 @@ otherwise ``DATI_COPY_BACK`` with ``dirty`` set only if it is still in M or O.
 After WriteBackFull the agent is in I. After WriteCleanFull it is in E if it was
 in M, in S if it was in O, and otherwise unchanged.
 
+Snoops to one agent pass through its SNP port, which holds at most one snoop
+that waits for a credit. A snoop goes out in the cycle its request is decided if
+the port holds no snoop and has a credit. Any other snoop is stored with its
+tracker until the port can take it. Stored snoops for one agent leave in the
+order in which they were stored, so a stored snoop follows at most
+``NumTrackers`` - 1 other stored snoops to that agent. A snoop that goes out at
+once can pass a stored snoop that has not yet reached the port.
+
 SF entry
 --------
 

@@ -2353,6 +2353,7 @@ package nhn_tb_test_pkg;
     `include "nhn_tb_retry_tests.svh"
     `include "nhn_tb_ctl_tests.svh"
     `include "nhn_tb_cover_tests.svh"
+    `include "nhn_tb_snoop_order_tests.svh"
 
     // every atomic on an uncached, dirty, shared and clean line, each result read back
     task test_atomic_ops();
@@ -2556,6 +2557,7 @@ package nhn_tb_test_pkg;
         "err_rsp_opcode": test_err_rsp_opcode();
         "err_ack_idle": test_err_ack_idle();
         "err_snp_not_snooped": test_err_snp_not_snooped();
+        "snp_port_store_order": test_snp_port_store_order();
         "err_dat_idle": test_err_dat_idle();
         "err_dat_no_credit": test_err_dat_no_credit();
         "err_mem_write": test_err_mem_write();

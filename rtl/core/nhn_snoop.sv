@@ -40,6 +40,7 @@ module nhn_snoop
   localparam int unsigned TrkLoW = TrkW / 2;
   localparam int unsigned TrkHiW = TrkW - TrkLoW;
   localparam int unsigned OpW = $bits(snp_op_e);
+  localparam int unsigned NumPairs = NumTrackers * (NumTrackers - 1) / 2;
 
   // tracker index to one-hot, through two predecoded halves
   function automatic trk_mask_t trk_decode(trk_t trk);
@@ -81,13 +82,14 @@ module nhn_snoop
   trk_mask_t   [  NumAgents-1:0] pending;
   trk_mask_t   [  NumAgents-1:0] fwd_column;
   agent_mask_t                   port_free;
-  trk_mask_t                     stored_want;
+  agent_mask_t                   port_seen_q;
+  logic        [   NumPairs-1:0] older_q;
+  logic        [   NumPairs-1:0] older_d;
+  trk_mask_t   [NumTrackers-1:0] ahead;
   trk_mask_t                     stored_want_q;
   trk_mask_t                     stored_want_d;
   trk_mask_t                     stored_gnt;
-  logic                          stored_live;
   trk_t                          stored_trk;
-  logic                          stored_valid;
   logic        [        OpW-1:0] stored_op;
   line_t                         stored_line;
   agent_t                        stored_fwd_agent;
@@ -130,50 +132,63 @@ module nhn_snoop
   assign p4_targets = p4_snp_i.targets & connected_i;
   assign in_take = in_valid ? trk_decode(in_req.trk) : '0;
 
-  // stored snoop pick
-  for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_want
-    assign stored_want[trk_idx] = ((issue_q[trk_idx] & port_free) != '0);
+  // Each pair of trackers keeps one age bit, set when the lower tracker took its snoop first. The
+  // tracker that takes a snoop becomes the youngest.
+  for (genvar row = 0; row < NumTrackers; row++) begin : g_age_row
+    for (genvar col = 0; col < NumTrackers; col++) begin : g_age_col
+      if (row < col) begin : g_pair
+        localparam int unsigned Pair = row * NumTrackers - row * (row + 1) / 2 + col - row - 1;
+        assign older_d[Pair]   = !in_take[row] && (in_take[col] || older_q[Pair]);
+        assign ahead[col][row] = older_q[Pair];
+        assign ahead[row][col] = !older_q[Pair];
+      end else if (row == col) begin : g_self
+        assign ahead[row][col] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else begin
+      older_q <= older_d;
+    end
   end
 
   // The pick works from last cycle's requests, because the free flags, the request reduction
-  // and the round robin over every tracker do not fit in one cycle. The tracker picked this
-  // cycle is left out of the next requests, since its free ports are loaded now.
-  assign stored_want_d = stored_want & ~stored_gnt;
+  // and the age compare over every tracker do not fit in one cycle. The tracker picked this
+  // cycle keeps only the requests of ports that were not free when its request was formed,
+  // since its other free ports are loaded now.
+  for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_want
+    assign stored_want_d[trk_idx] = ((issue_q[trk_idx] & port_free &
+        (stored_gnt[trk_idx] ? ~port_seen_q : '1)) != '0);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stored_want_q <= '0;
+      port_seen_q   <= '0;
     end else begin
       stored_want_q <= stored_want_d;
+      port_seen_q   <= port_free;
     end
   end
 
-  // A picked tracker keeps its pending bits, but a port it wanted may have been loaded by the
-  // tracker before it. Such a pick loads nothing and leaves the round robin where it was, so
-  // that the tracker keeps its turn.
-  assign stored_live = ((stored_gnt & stored_want) != '0);
-
-  // One tracker is chosen per cycle over all agents, and its payload is read once and loaded
-  // into every free port that it still waits for, so a stored multicast leaves together. The
-  // unit takes at most one request per cycle, so one read per cycle keeps up with it.
-  nhn_rr_arb #(
-      .Width(NumTrackers)
-  ) u_pick (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (stored_want_q),
-      .advance_i(stored_live),
-      .gnt_o    (stored_gnt),
-      .idx_o    (stored_trk),
-      .valid_o  (stored_valid)
-  );
+  // The oldest requesting tracker is chosen over all agents, and its payload is read once and
+  // loaded into every free port that it still waits for, so a stored multicast leaves together.
+  // The unit takes at most one request per cycle, so one read per cycle keeps up with it.
+  for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_pick
+    assign stored_gnt[trk_idx] = stored_want_q[trk_idx] && ((stored_want_q & ahead[trk_idx]) == '0);
+  end
 
   always_comb begin
+    stored_trk = '0;
     stored_op = '0;
     stored_line = '0;
     stored_fwd_agent = '0;
     stored_fwd_txn = '0;
     for (int unsigned trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin
+      stored_trk = stored_trk | (trk_t'(trk_idx) & {TrkW{stored_gnt[trk_idx]}});
       stored_op = stored_op | (op_q[trk_idx] & {OpW{stored_gnt[trk_idx]}});
       stored_line = stored_line | (line_q[trk_idx] & {LineW{stored_gnt[trk_idx]}});
       stored_fwd_agent = stored_fwd_agent | (fwd_agent_q[trk_idx] & {AgentW{stored_gnt[trk_idx]}});
@@ -188,7 +203,10 @@ module nhn_snoop
       assign fwd_column[agent_idx][trk_idx] = fwd_q[trk_idx][agent_idx];
     end
 
-    assign load[agent_idx] = port_free[agent_idx] && ((pending[agent_idx] & stored_gnt) != '0);
+    // A port that freed this cycle was busy in the requests that the pick worked from. It is
+    // left to the next pick, so that no younger snoop reaches it ahead of one that waits for it.
+    assign load[agent_idx] = port_free[agent_idx] && port_seen_q[agent_idx] &&
+        ((pending[agent_idx] & stored_gnt) != '0);
 
     always_comb begin
       load_flit[agent_idx] = '0;
@@ -319,7 +337,7 @@ module nhn_snoop
         sum_d[trk_idx] = '0;
         done_d[trk_idx] = (in_targets == '0);
       end else begin
-        issue_d[trk_idx] = stored_gnt[trk_idx] ? (issue_q[trk_idx] & ~port_free) : issue_q[trk_idx];
+        issue_d[trk_idx] = stored_gnt[trk_idx] ? (issue_q[trk_idx] & ~load) : issue_q[trk_idx];
         answer_d[trk_idx] = answer_q[trk_idx] & ~answered[trk_idx];
         sum_d[trk_idx] = sum_q[trk_idx] | answered_sum[trk_idx];
         done_d[trk_idx] = (answer_q[trk_idx] != '0) && (answer_d[trk_idx] == '0);
@@ -431,6 +449,8 @@ module nhn_snoop
                       held_valid[agent_idx] && pending[agent_idx][held_trk[agent_idx]])
     `NHN_ASSERT_NEVER(a_snp_held_unowed,
                       held_valid[agent_idx] && !answer_q[held_trk[agent_idx]][agent_idx])
+    `NHN_ASSERT_NEVER(a_snp_port_store_order,
+                      load[agent_idx] && ((pending[agent_idx] & ahead[stored_trk]) != '0))
   end
 
   for (genvar lane = 0; lane < RspLanes; lane++) begin : g_lane_check
@@ -448,11 +468,10 @@ module nhn_snoop
   `NHN_ASSERT(a_snp_trk_fwd_within_targets,
               !trk_snp_valid_i || ((trk_snp_i.fwd & ~trk_snp_i.targets) == '0))
   `NHN_ASSERT(a_snp_bypass_only_offered, (bypass_taken & ~bypass_valid) == '0)
-  `NHN_ASSERT(a_snp_pick_valid, stored_valid == (stored_want_q != '0))
-  `NHN_ASSERT(a_snp_pick_pending, !stored_valid || (issue_q[stored_trk] != '0))
-  `NHN_ASSERT(a_snp_pick_loads, stored_live == (load != '0))
+  `NHN_ASSERT(a_snp_pick_when_wanted, (stored_gnt != '0) == (stored_want_q != '0))
+  `NHN_ASSERT(a_snp_pick_pending, (stored_gnt == '0) || (issue_q[stored_trk] != '0))
   `NHN_ASSERT(a_snp_pick_drop_keeps,
-              !stored_valid || stored_live || (issue_d[stored_trk] == issue_q[stored_trk]))
+              (stored_gnt == '0) || (load != '0) || (issue_d[stored_trk] == issue_q[stored_trk]))
   `NHN_ASSERT_NEVER(a_snp_load_not_pending, (load & ~issue_q[stored_trk]) != '0)
   `NHN_ASSERT_ONEHOT0(a_snp_pick_onehot, stored_gnt)
   `NHN_ASSERT_KNOWN(a_snp_done_known, snp_done_o)

@@ -1,0 +1,148 @@
+    nhn_tb_txn stored_by_line[line_t];
+
+    // A ReadUnique from agent 0, sent alone so that it takes the lowest free tracker. Its data
+    // is forwarded by the holder, so it needs no data buffer, of which the small build has six.
+    task store_snoop(line_t line);
+      nhn_tb_txn txn = issue(0, REQ_READ_UNIQUE, line);
+      wait_sent(txn);
+      wait_cycles(30);
+      stored_by_line[line] = txn;
+    endtask
+
+    // the agent sinks exactly one snoop, which returns one SNP credit
+    task release_one_snoop(int a);
+      @(negedge vif.clk);
+      env.agents[a].hold_snp = 0;
+      @(negedge vif.clk);
+      env.agents[a].hold_snp = 1;
+    endtask
+
+    // The freed credit brings the next stored snoop before the freed tracker is taken again, so
+    // the new request finds the port without a credit and its snoop is stored too.
+    task release_and_refill(int a, line_t line);
+      line_t head;
+      int unsigned seen = env.agents[a].snp_log.size();
+      int unsigned waited = 0;
+      if (env.agents[a].snp_q.size() == 0 ||
+          !stored_by_line.exists(env.agents[a].snp_q[0].line)) begin
+        fail($sformatf("setup: agent %0d holds none of the test's snoops", a));
+        finish_report();
+      end
+      head = env.agents[a].snp_q[0].line;
+      release_one_snoop(a);
+      wait_done(stored_by_line[head]);
+      while (env.agents[a].snp_log.size() == seen) begin
+        if (waited++ > 2000) begin
+          fail($sformatf("agent %0d received no stored snoop after returning a credit", a));
+          finish_report();
+        end
+        @(posedge vif.clk);
+      end
+      store_snoop(line);
+    endtask
+
+    // stored lines in the order in which agent a received their snoops
+    function void arrivals(int a, line_t stored[$], output line_t order[$]);
+      order.delete();
+      foreach (env.agents[a].snp_log[k]) begin
+        line_t line = env.agents[a].snp_log[k].flit.line;
+        foreach (stored[i]) if (stored[i] == line) order.push_back(line);
+      end
+    endfunction
+
+    function trk_t arrival_trk(int a, line_t line);
+      foreach (env.agents[a].snp_log[k])
+        if (env.agents[a].snp_log[k].flit.line == line) return env.agents[a].snp_log[k].flit.trk;
+      return '0;
+    endfunction
+
+    function longint unsigned arrival_cycle(int a, line_t line);
+      foreach (env.agents[a].snp_log[k])
+        if (env.agents[a].snp_log[k].flit.line == line) return env.agents[a].snp_log[k].cycle;
+      return 0;
+    endfunction
+
+    // Trackers 0 to 3 keep storing snoops for agent 2 while tracker 5 waits for it. Each time
+    // port 2 frees, a stored snoop for agent 3 from a higher tracker has just been picked.
+    task test_snp_port_store_order();
+      int slow = 2;
+      int other = 3;
+      int unsigned slots = env.agents[slow].snp_slots;
+      int unsigned rounds = 24;
+      line_t slow_lines[$];
+      line_t other_lines[$];
+      line_t slow_stored[$];
+      line_t other_stored[$];
+      line_t order[$];
+      line_t waiting;
+      int next_slow = 0;
+      int next_other = 0;
+      int ahead = 0;
+      wait_init();
+
+      for (int k = 0; k < int'(slots) + 2 + int'(rounds); k++) begin
+        slow_lines.push_back(line_at(200 + k, 5));
+        other_lines.push_back(line_at(400 + k, 5));
+      end
+      foreach (slow_lines[k]) void'(issue(slow, REQ_READ_SHARED, slow_lines[k]));
+      foreach (other_lines[k]) void'(issue(other, REQ_READ_SHARED, other_lines[k]));
+      wait_quiet(20000);
+      env.agents[slow].hold_snp = 1;
+      env.agents[other].hold_snp = 1;
+
+      // credits of both agents used up, then two stored snoops each
+      for (int k = 0; k < int'(slots) + 2; k++) begin
+        if (k >= int'(slots)) slow_stored.push_back(slow_lines[next_slow]);
+        store_snoop(slow_lines[next_slow++]);
+      end
+      waiting = slow_stored[$];
+      for (int k = 0; k < int'(slots) + 2; k++) begin
+        if (k >= int'(slots)) other_stored.push_back(other_lines[next_other]);
+        store_snoop(other_lines[next_other++]);
+      end
+
+      for (int unsigned round = 0; round < rounds; round++) begin
+        other_stored.push_back(other_lines[next_other]);
+        release_and_refill(other, other_lines[next_other++]);
+        slow_stored.push_back(slow_lines[next_slow]);
+        release_and_refill(slow, slow_lines[next_slow++]);
+      end
+      finish_traffic();
+
+      // the scenario: every refill stored while the snoop waited used a lower tracker
+      foreach (slow_stored[k]) begin
+        if (k >= 2 && stored_by_line[slow_stored[k]].send_cycle < arrival_cycle(slow, waiting) &&
+            arrival_trk(slow, slow_stored[k]) >= arrival_trk(slow, waiting))
+          fail($sformatf("setup: refill %0d for agent %0d took tracker %0d, not below tracker %0d",
+                         k, slow, arrival_trk(slow, slow_stored[k]), arrival_trk(slow, waiting)));
+      end
+      if (stored_by_line[slow_stored[2]].send_cycle > arrival_cycle(slow, waiting))
+        fail($sformatf("setup: no refill for agent %0d was stored while tracker %0d waited", slow,
+                       arrival_trk(slow, waiting)));
+
+      // stored snoops reach each agent in the order they were stored
+      arrivals(slow, slow_stored, order);
+      foreach (order[k]) begin
+        if (order[k] == waiting) break;
+        ahead++;
+      end
+      if (ahead > NumTrackers - 1)
+        fail($sformatf("%0d stored snoops reached agent %0d ahead of tracker %0d, at most %0d",
+                       ahead, slow, arrival_trk(slow, waiting), NumTrackers - 1));
+      foreach (order[k]) begin
+        if (order[k] != slow_stored[k]) begin
+          fail($sformatf("agent %0d received tracker %0d as stored snoop %0d, expected tracker %0d",
+                         slow, arrival_trk(slow, order[k]), k, arrival_trk(slow, slow_stored[k])));
+          break;
+        end
+      end
+      arrivals(other, other_stored, order);
+      foreach (order[k]) begin
+        if (order[k] != other_stored[k]) begin
+          fail($sformatf("agent %0d received tracker %0d as stored snoop %0d, expected tracker %0d",
+                         other, arrival_trk(other, order[k]), k,
+                         arrival_trk(other, other_stored[k])));
+          break;
+        end
+      end
+    endtask

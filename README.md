@@ -319,6 +319,20 @@ former cells) and the trackers. The per-unit figures are summed from the synthes
 few cells at the top level and the buffers of the timing run, so their sums differ
 slightly from the totals of the first table.
 
+The shipped snoop unit picks the oldest stored snoop rather than round robin over the
+trackers. A flow synthesis of nhn_snoop alone in the large build (`NHN_UNIT=nhn_snoop`,
+timed with syn/timing.tcl at the slow corner before placement) compares the two picks:
+
+| nhn_snoop, large | round-robin pick | oldest-first pick |
+|---|---|---|
+| standard cells | 49,426 | 58,096 |
+| standard-cell area | 6,744 um^2 | 8,177 um^2 |
+| flops | 7,922 | 9,890 |
+| worst register-to-register slack at 2,222 ps | +916 ps | +1,332 ps |
+| worst slack, ports included | +458 ps | +555 ps |
+
+The 2,016 age bits and the oldest-first compare account for the growth.
+
 ### Layout
 
 `make pnr` runs the stock OpenROAD flow on ASAP7 (synthesis, floorplan, placement, clock
@@ -445,15 +459,10 @@ items for `make test`.
   class arbiter masks. Before this release's changes it failed by -871 ps at 2,018
   endpoints. The shipped RTL, whose round-robin mask is decoded from the grant index,
   has not been timed in the large build.
-- The stored snoop pick of the snoop unit now works from registered requests and the
-  round-robin mask is decoded from the grant index. A unit-level estimate before the
-  mask change was 170 ps short of 2.22 ns, and an estimate of the mask change alone met
-  it with 219 ps to spare. Neither has been confirmed by `make synth`.
-- A tracker that waits for one SNP port can be passed over every time the port frees,
-  as long as lower-numbered trackers keep storing snoops for the same agent, because
-  the shared pick is one round robin over the trackers rather than one per port. Found
-  by the design review (T2) and not reproduced by a test. A rotating pointer per port
-  is the proposed fix.
+- The stored snoop pick of the snoop unit now works from registered requests and takes
+  the oldest waiting tracker. A flow synthesis of nhn_snoop alone in the large build
+  meets 2.22 ns before placement, with 1,332 ps to spare on its worst register-to-register
+  path, but the whole design has not been timed by `make synth` with it.
 - ERR_NOT_SNOOPED logs the line of the named tracker's last snoop, or an unreset
   payload, when that tracker was reused for a request that sent no snoop (review T3).
 - `agent_bound_io_waiting` fails in the small build: five class 0 CreditGrants go to
