@@ -531,9 +531,11 @@ whose index is k modulo 4. Each lane decodes its tracker index once and looks up
 the pending and owed bits of its own agents only. A response is accepted when
 it is owed, not pending and not waiting in its agent's port register, and its
 owed bit then clears through the decoded tracker and agent. Any other response
-is a protocol error. The line of an error report is read from the payload in
-the following cycle, from the registered tracker index, which is safe because a
-tracker that owes responses takes no new snoop.
+is a protocol error. It is ``ERR_IDLE_TRK`` when the tracker holds no transaction
+and ``ERR_NOT_SNOOPED`` otherwise, even if the tracker's transaction sent no snoop.
+The line of the report is read in the following cycle from the trackers' current
+lines, by the registered tracker index. A tracker that frees in the cycle of the
+response is not written again before then.
 
 .. list-table:: Snoop unit storage and selection
    :header-rows: 1

@@ -224,8 +224,12 @@ from the specification and the architecture document.
        ERR_NOT_SNOOPED logs the line of the tracker's last snoop, or an unreset
        payload if it never snooped.
      - minor
-     - None yet. Listed as a known issue.
-     - none
+     - The snoop unit classifies a bad response by the trackers' busy flags. A
+       response to a live tracker that does not wait for it is ERR_NOT_SNOOPED
+       and logs the line of the tracker's current transaction, read from the
+       trackers. Only a tracker without a transaction gives ERR_IDLE_TRK. The
+       specification states both rules.
+     - ``err_not_snooped_reused`` and ``err_snp_not_snooped`` in both builds
    * - T4
      - A retried request still counts as outstanding under the second-request
        table, so its own resend would be refused, and a real second request sent

@@ -1377,11 +1377,16 @@ earlier request like a request from another agent:
 When both requests wait in the REQ buffer together, the one that reaches the
 pipeline second is refused, which can be the earlier one if it has the lower class.
 
+A snoop response that names a tracker without a transaction is ``ERR_IDLE_TRK``.
+One that names a live tracker which does not wait for a response from the sender
+is ``ERR_NOT_SNOOPED``, also when the tracker's transaction sent no snoop.
+
 The logged source is the agent that sent the flit, the requester for
 ``ERR_MEM_READ`` (``NumAgents`` for the I/O port), and 0 for ``ERR_MEM_WRITE``. The
 logged address is the request's address for an error on REQ, the line of the named
-tracker for ``ERR_NOT_SNOOPED``, for ``ERR_BAD_ACK`` (the line it held last, if it is
-idle) and for the memory errors, and 0 for every other error.
+tracker's current transaction for ``ERR_NOT_SNOOPED``, the line of the named
+tracker for ``ERR_BAD_ACK`` (the line it held last, if it is idle) and for the
+memory errors, and 0 for every other error.
 
 When several errors are found in one cycle, the log takes the first in this order:
 REQ (ingress), RSP_IN, snoop responses, CompAck and memory read errors, DAT_IN, and

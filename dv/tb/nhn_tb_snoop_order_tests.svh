@@ -146,3 +146,52 @@
         end
       end
     endtask
+
+    // peeks at the error reports inside the home
+    task test_err_not_snooped_reused();
+      nhn_tb_txn txn;
+      nhn_tb_txn reused;
+      nhn_tb_txn fresh;
+      line_t snooped_line = line_at(50, 3);
+      line_t reused_line = line_at(51, 3);
+      line_t fresh_line = line_at(52, 3);
+      trk_t snoop_trk;
+      wait_init();
+
+      // a tracker snoops agent 0, completes and is taken by a ReadShared miss
+      run(0, REQ_READ_SHARED, snooped_line, txn);
+      wait_quiet(2000);
+      run(1, REQ_READ_UNIQUE, snooped_line, txn);
+      wait_quiet(2000);
+      snoop_trk = arrival_trk(0, snooped_line);
+      mark_errors();
+      env.agents[2].hold_ack = 1;
+      run(2, REQ_READ_SHARED, reused_line, reused);
+      if (reused.trk != snoop_trk)
+        fail($sformatf("setup: the ReadShared took tracker %0d, not the snooping tracker %0d",
+                       reused.trk, snoop_trk));
+
+      env.agents[3].inject_rspi(rspi(RSPI_SNP_RESP, reused.trk), 0);
+      wait_raw_sent(3);
+      wait_reports(200);
+      expect_report("SnpResp to a reused tracker", ERR_NOT_SNOOPED, 3, ADDR_EXACT,
+                    {reused_line, LineOffW'(0)});
+
+      // a tracker that has never snooped
+      env.agents[3].hold_ack = 1;
+      run(3, REQ_READ_SHARED, fresh_line, fresh);
+      foreach (env.agents[a])
+        foreach (env.agents[a].snp_log[k])
+          if (env.agents[a].snp_log[k].flit.trk == fresh.trk)
+            fail($sformatf("setup: tracker %0d has snooped before", fresh.trk));
+      env.agents[1].inject_rspi(rspi(RSPI_SNP_RESP, fresh.trk), 0);
+      wait_raw_sent(1);
+      wait_reports(200);
+      expect_report("SnpResp to a tracker that never snooped", ERR_NOT_SNOOPED, 1, ADDR_EXACT,
+                    {fresh_line, LineOffW'(0)});
+
+      env.agents[2].hold_ack = 0;
+      env.agents[3].hold_ack = 0;
+      finish_traffic();
+      expect_no_report("traffic after stray SnpResps");
+    endtask

@@ -2557,6 +2557,7 @@ package nhn_tb_test_pkg;
         "err_rsp_opcode": test_err_rsp_opcode();
         "err_ack_idle": test_err_ack_idle();
         "err_snp_not_snooped": test_err_snp_not_snooped();
+        "err_not_snooped_reused": test_err_not_snooped_reused();
         "snp_port_store_order": test_snp_port_store_order();
         "err_dat_idle": test_err_dat_idle();
         "err_dat_no_credit": test_err_dat_no_credit();

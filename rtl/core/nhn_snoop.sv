@@ -10,6 +10,9 @@ module nhn_snoop
     // agents that new snoops may target, and agents whose SNP credits run
     input  agent_mask_t                   connected_i,
     input  agent_mask_t                   port_connected_i,
+    // live trackers and their lines, for the error log
+    input  trk_mask_t                     trk_busy_i,
+    input  line_t       [NumTrackers-1:0] trk_line_i,
     // snoop requests: P4 first, then deferred ones from the trackers
     input  logic                          p4_snp_valid_i,
     input  snp_req_t                      p4_snp_i,
@@ -109,7 +112,6 @@ module nhn_snoop
   logic        [   RspLanes-1:0] lane_ok;
   logic        [   RspLanes-1:0] lane_bad;
   logic        [   RspLanes-1:0] lane_idle;
-  trk_mask_t                     trk_idle;
   agent_mask_t                   agent_hit;
   agent_mask_t [NumTrackers-1:0] answered;
   snp_sum_t    [NumTrackers-1:0] answered_sum;
@@ -250,11 +252,6 @@ module nhn_snoop
     );
   end
 
-  // check each response lane
-  for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_idle
-    assign trk_idle[trk_idx] = (answer_q[trk_idx] == '0);
-  end
-
   // Lane k carries only the agents whose index is k modulo RspLanes, so each lane looks up
   // the snoop state of those agents alone.
   for (genvar lane = 0; lane < RspLanes; lane++) begin : g_lane
@@ -298,7 +295,7 @@ module nhn_snoop
     assign lane_ok[lane] = rsp_valid_i[lane] && answer_view[trk][member] &&
         !issue_view[trk][member] && !held;
     assign lane_bad[lane] = rsp_valid_i[lane] && !lane_ok[lane];
-    assign lane_idle[lane] = trk_idle[trk];
+    assign lane_idle[lane] = !trk_busy_i[trk];
 
     `NHN_ASSERT(a_snp_lane_agent,
                 !rsp_valid_i[lane] || (int'(rsp_lane_i[lane].agent) % RspLanes == lane))
@@ -414,10 +411,10 @@ module nhn_snoop
   end
 
   // The line is read a cycle after the bad response, from the registered tracker index. A
-  // tracker that owes responses takes no new snoop, so its line is still the one snooped.
+  // tracker that frees in the response cycle is not written again before then.
   always_comb begin
     err_o = err_q;
-    err_o.addr = err_busy_q ? {line_q[err_trk_q], LineOffW'(0)} : '0;
+    err_o.addr = err_busy_q ? {trk_line_i[err_trk_q], LineOffW'(0)} : '0;
   end
 
   assign err_valid_o = err_valid_q;
@@ -442,6 +439,7 @@ module nhn_snoop
   for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_trk_check
     `NHN_ASSERT(a_snp_issue_within_answer, (issue_q[trk_idx] & ~answer_q[trk_idx]) == '0)
     `NHN_ASSERT_NEVER(a_snp_request_while_busy, in_take[trk_idx] && (answer_q[trk_idx] != '0))
+    `NHN_ASSERT_NEVER(a_snp_owed_idle, (answer_q[trk_idx] != '0) && !trk_busy_i[trk_idx])
   end
 
   for (genvar agent_idx = 0; agent_idx < NumAgents; agent_idx++) begin : g_agent_check

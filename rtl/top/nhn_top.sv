@@ -477,6 +477,8 @@ module nhn_top
       .init_done_i     (init_done),
       .connected_i     (snoop_connected),
       .port_connected_i(port_connected),
+      .trk_busy_i      (trk_busy),
+      .trk_line_i      (trk_line),
       .p4_snp_valid_i  (p4_snp_valid),
       .p4_snp_i        (p4_snp),
       .trk_snp_valid_i (trk_snp_valid),

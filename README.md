@@ -463,8 +463,6 @@ items for `make test`.
   the oldest waiting tracker. A flow synthesis of nhn_snoop alone in the large build
   meets 2.22 ns before placement, with 1,332 ps to spare on its worst register-to-register
   path, but the whole design has not been timed by `make synth` with it.
-- ERR_NOT_SNOOPED logs the line of the named tracker's last snoop, or an unreset
-  payload, when that tracker was reused for a request that sent no snoop (review T3).
 - `agent_bound_io_waiting` fails in the small build: five class 0 CreditGrants go to
   other agents while one agent is owed a class 0 grant, where the specification allows
   N - 1 = 3. It passes in the large build, and the cause has not been found.
