@@ -62,7 +62,7 @@
       return 0;
     endfunction
 
-    // Trackers 0 to 3 keep storing snoops for agent 2 while tracker 5 waits for it. Each time
+    // Trackers 0 to 6 keep storing snoops for agent 2 while tracker 7 waits for it. Each time
     // port 2 frees, a stored snoop for agent 3 from a higher tracker has just been picked.
     task test_snp_port_store_order();
       int slow = 2;
@@ -75,30 +75,45 @@
       line_t other_stored[$];
       line_t order[$];
       line_t waiting;
+      nhn_tb_txn txn;
       int next_slow = 0;
       int next_other = 0;
       int ahead = 0;
       wait_init();
 
-      for (int k = 0; k < int'(slots) + 2 + int'(rounds); k++) begin
+      for (int k = 0; k < int'(slots) + 4 + int'(rounds); k++) begin
         slow_lines.push_back(line_at(200 + k, 5));
         other_lines.push_back(line_at(400 + k, 5));
       end
       foreach (slow_lines[k]) void'(issue(slow, REQ_READ_SHARED, slow_lines[k]));
       foreach (other_lines[k]) void'(issue(other, REQ_READ_SHARED, other_lines[k]));
       wait_quiet(20000);
+
+      // trackers 0 and 1 wait for CompAcks that agent 1 holds back
+      env.agents[1].hold_ack = 1;
+      for (int k = 0; k < 2; k++) run(1, REQ_READ_SHARED, line_at(600 + k, 5), txn);
       env.agents[slow].hold_snp = 1;
       env.agents[other].hold_snp = 1;
 
-      // credits of both agents used up, then two stored snoops each
+      // trackers 2 to 5 use up the SNP credits of agent 2, and 6 and 7 are stored
       for (int k = 0; k < int'(slots) + 2; k++) begin
         if (k >= int'(slots)) slow_stored.push_back(slow_lines[next_slow]);
         store_snoop(slow_lines[next_slow++]);
       end
       waiting = slow_stored[$];
-      for (int k = 0; k < int'(slots) + 2; k++) begin
+
+      // trackers 8 to 11 use up the credits of agent 3, and 12 to 14 are stored
+      for (int k = 0; k < int'(slots) + 3; k++) begin
         if (k >= int'(slots)) other_stored.push_back(other_lines[next_other]);
         store_snoop(other_lines[next_other++]);
+      end
+
+      // trackers 0 and 1 free and store snoops for agent 2 behind tracker 7
+      env.agents[1].hold_ack = 0;
+      wait_cycles(100);
+      for (int k = 0; k < 2; k++) begin
+        slow_stored.push_back(slow_lines[next_slow]);
+        store_snoop(slow_lines[next_slow++]);
       end
 
       for (int unsigned round = 0; round < rounds; round++) begin
