@@ -502,14 +502,13 @@ otherwise ``DATI_COPY_BACK`` with ``dirty`` set only if it is still in M or O.
 After WriteBackFull the agent is in I. After WriteCleanFull it is in E if it was
 in M, in S if it was in O, and otherwise unchanged.
 
-A snoop that cannot be sent to an agent in the cycle the home decides it, because
-the agent's SNP port has no credit or is busy, waits in the home. Snoops to one
-agent may leave in any order, because two live snoops are never for the same
-line, but a waiting snoop is passed by at most T - 1 snoops of other transactions
-to the same agent, where T is ``NumTrackers``. Its wait is therefore bounded by the
-credits that the agent returns. The copies of a snoop to several agents are
-decided in one cycle and none leaves before it, so the bound also holds when it
-is counted from the cycle in which the first copy is sent.
+Snoops to one agent pass through its SNP port, which holds at most one snoop
+that waits for a credit. A snoop goes out in the cycle its request is decided if
+the port holds no snoop and has a credit. Any other snoop is stored with its
+tracker until the port can take it. Stored snoops for one agent leave in the
+order in which they were stored, so a stored snoop follows at most
+``NumTrackers`` - 1 other stored snoops to that agent. A snoop that goes out at
+once can pass a stored snoop that has not yet reached the port.
 
 SF entry
 --------
@@ -1384,6 +1383,10 @@ earlier request like a request from another agent:
 
 When both requests wait in the REQ buffer together, the one that reaches the
 pipeline second is refused, which can be the earlier one if it has the lower class.
+
+A snoop response that names a tracker without a transaction is ``ERR_IDLE_TRK``.
+One that names a live tracker which does not wait for a response from the sender
+is ``ERR_NOT_SNOOPED``, also when the tracker's transaction sent no snoop.
 
 The logged source is the agent that sent the flit, the requester for
 ``ERR_MEM_READ`` (``NumAgents`` for the I/O port), and 0 for ``ERR_MEM_WRITE``. The
