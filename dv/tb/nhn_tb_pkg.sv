@@ -286,8 +286,9 @@ package nhn_tb_pkg;
     // Read data is the latest value, or that value with a run of the pending I/O writes applied,
     // which are then known to be done. The run may skip the oldest writes that were taken
     // before the last agent change, because the home may have placed them ahead of it, where
-    // the agent's full-line write replaced their bytes.
-    function bit read_ok(line_t line, line_data_t data, line_strb_t mask = '1);
+    // the agent's full-line write replaced their bytes. A read that settles nothing leaves the
+    // possible values and the pending writes as they are.
+    function bit read_ok(line_t line, line_data_t data, line_strb_t mask = '1, bit settles = 1);
       line_data_t bases[$];
       int hits = 0;
       int hit = -1;
@@ -302,7 +303,7 @@ package nhn_tb_pkg;
         end
       end
       if (hits > 0) begin
-        if (hits == 1) settle(line, bases[hit]);
+        if (hits == 1 && settles) settle(line, bases[hit]);
         return 1;
       end
       if (!io_pending.exists(line)) return 0;
@@ -316,6 +317,7 @@ package nhn_tb_pkg;
             candidate = merge(candidate, io_pending[line][k].data, io_pending[line][k].strobe);
             if (same(candidate, data, mask)) begin
               int unsigned tag = io_pending[line][k].tag;
+              if (!settles) return 1;
               settle(line, bases[b]);
               repeat (first) void'(io_pending[line].pop_front());
               io_commit(line, tag, 0, 1);
@@ -337,11 +339,13 @@ package nhn_tb_pkg;
       end
     endfunction
 
-    // an I/O read may also return any value the line had since its burst was accepted
+    // An I/O read may also return any value the line had since its burst was accepted. Its
+    // place in the line's order lies anywhere between acceptance and its last beat, so it
+    // settles nothing.
     function bit io_read_ok(line_t line, line_data_t data, line_strb_t mask,
                             longint unsigned since);
       int first = 0;
-      if (read_ok(line, data, mask)) return 1;
+      if (read_ok(line, data, mask, 0)) return 1;
       if (!history.exists(line)) return 0;
       foreach (history_cycle[line][k]) if (history_cycle[line][k] <= since) first = k;
       for (int k = first; k < history[line].size(); k++)
