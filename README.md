@@ -219,17 +219,19 @@ cover task and a 30-cycle proof) has not been run to completion. `make model` pa
 both models (results in doc/models.rst). `make lint` passes on the large, small, formal
 and pnr builds, and `make elab` on the large, small and pnr builds.
 
-`make regress JOBS=3` ran every random test of both builds on seeds 101 to 120, 640 runs
-in all, on the design as of this paragraph. Every run passed, in 18 min 37 s of wall
-time on the shared machine with the benches served from the compiler cache. A build of
-the large testbench that misses the cache adds about 14 minutes.
+`make regress JOBS=3` runs every random test of both builds, 640 runs for 20 seeds. On
+the design as of this paragraph it was run three times, on the testbench as it stood at
+each run. The wall times are those of the shared machine, with the benches served from
+the compiler cache except in the first run, where building the large testbench took
+about 14 minutes of its time.
 
-| testbench | large | small | wall time |
-|---|---|---|---|
-| before the fixes below | 313 of 320 | 313 of 320 | 44 min 12 s |
-| as of this paragraph | 320 of 320 | 320 of 320 | 18 min 37 s |
+| seeds | testbench | large | small | wall time |
+|---|---|---|---|---|
+| 101 to 120 | before the fixes below | 313 of 320 | 313 of 320 | 44 min 12 s |
+| 101 to 120 | every fix but the last | 320 of 320 | 320 of 320 | 18 min 37 s |
+| 121 to 140 | every fix but the last | 319 of 320 | 319 of 320 | 24 min 5 s |
 
-The 14 failures of the first run came from the testbench, and none from the design.
+Every failure came from the testbench, and none from the design.
 
 | test | build | seeds | cause | fix |
 |---|---|---|---|---|
@@ -238,9 +240,14 @@ The 14 failures of the first run came from the testbench, and none from the desi
 | `random_io_bp` | large | 101, 103, 119 | fewer than 50 I/O bursts in the fixed window, a floor with no basis in the specification (see the known issues) | traffic runs until 50 bursts have completed |
 | `random_io_bp` | small | 102, 105, 107, 113, 114, 115, 118 | as above | as above |
 | `random_io` | large | 102 | as above | as above |
+| `random_io`, `random_mix` | large, small | 129, 122 | an I/O read that returned the value from before an I/O write settled the line to that value, although the read can be placed anywhere from its acceptance to its last beat | an I/O read settles nothing |
 
-Each seed that found a fault joined the CI list (`sf_pipe/random` 117, `random_io` 110,
-`random_mix` 120 and small `random_io_bp` 118).
+The last fix was checked on the CI list and on seeds 101 to 140 of the I/O random tests,
+with no new failure: `random_io`, `random_io_bp`, `random_io_reset`, `random_io_err` and
+`random_mix` in the small build (200 of 200 passed) and the first four in the large build
+(160 of 160). A whole `make regress` with it has not been run. Each seed that found a
+fault joined the CI list (`sf_pipe/random` 117, `random_io` 110 and 129,
+`random_mix` 120 and 122, and small `random_io_bp` 118).
 
 ### Synthesis and timing
 
