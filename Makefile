@@ -158,14 +158,14 @@ gls-netlist:
 	@$(PNR_FLOW) synth >$(GLS_WORK)/synth.log 2>&1 \
 	  || { echo "FAIL gls: flow synthesis of $(PNR_BUILD), see $(GLS_WORK)/synth.log"; exit 1; }
 
-# One top-level test on the synthesized netlist of the reduced build. The cells are kept as
-# modules and compiled without optimisation, because inlined into the top class they give
-# about 230 large C++ files that take minutes each.
+# One top-level test on the synthesized netlist of the reduced build. The cells are inlined,
+# because as modules the 88,000 instances each get an object and a scope, which adds about 70
+# symbol-table files to the build. All the C++ is compiled without optimisation.
 gls: gls-netlist
 	@echo "gls $(PNR_BUILD) $(GLS_TEST)"
 	@rm -rf $(GLS_WORK)/obj
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -fno-inline -MAKEFLAGS OPT_FAST=-O0 -DNHN_GATE_LEVEL \
-	  -Wno-SPECIFYIGN -j $(JOBS) \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+	  --output-split 20000 -DNHN_GATE_LEVEL -Wno-SPECIFYIGN -j $(JOBS) \
 	  -Mdir $(GLS_WORK)/obj -o sim $(GLS_CELLS) dv/gls/fakeram7_2048x39.sv $(GLS_NETLIST) \
 	  $(GLS_PACKAGES) -f dv/tb/tb.f --top-module nhn_tb_top >$(GLS_WORK)/compile.log 2>&1 \
 	  || { echo "FAIL gls: build, see $(GLS_WORK)/compile.log"; exit 1; }
