@@ -42,4 +42,6 @@ export MACRO_PLACE_HALO = 2 2
 # the SF macro is 166.6 um tall, so the unit that holds it gets a core wide enough to take it
 ifeq ($(NHN_UNIT),nhn_req_pipe)
 export CORE_UTILIZATION = 20
+# the macro pins sit on M4 along one short edge, so a wider halo keeps cells off their access tracks
+export MACRO_PLACE_HALO = 10 10
 endif
