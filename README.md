@@ -339,30 +339,25 @@ fakeram7_2048x39 macro.
 | write-tracking entries | 4 | 16 |
 | I/O line slots | 2 | 4 |
 
-The flow's synthesis of the whole pnr build, mapped flat, gives 87,991 standard cells
+The flow's synthesis of the whole pnr build, mapped flat, gives 90,855 standard cells
 and the two macros. Most of these cells do not scale with the configuration. The
-256-bit memory and DAT data path alone has 29,058 of them, and the I/O port keeps its
+256-bit memory and DAT data path alone has 32,185 of them, and the I/O port keeps its
 128-bit data and 16-entry AW and AR queues in every build. The parameters left to
 reduce size only small queues, so the top level cannot be brought near 40,000 cells.
-`make pnr` therefore lays out each of the ten units under nhn_top as a block of its
-own (`NHN_UNIT` in syn/config.mk), with every unit elaborated from the pnr
-configuration package. `PNR_UNITS` selects units, for example
-`make pnr PNR_UNITS=nhn_req_pipe`, and each unit's flow runs in build/pnr.
-
-| unit | standard cells after synthesis |
-|---|---|
-| nhn_data_path | 29,058 |
-| nhn_trackers | 6,493 |
-| nhn_req_pipe | 5,061, with the two SF macros |
-| nhn_io_port, nhn_mem_port, nhn_ingress, nhn_snoop, nhn_rsp_in, nhn_rsp_out, nhn_ctrl | not obtained yet |
+The layout therefore runs at the size of the pnr build, one unit at a time: `make pnr`
+lays out each of the ten units under nhn_top as a block of its own (`NHN_UNIT` in
+syn/config.mk), with every unit elaborated from the pnr configuration package.
+`PNR_UNITS` selects units, for example `make pnr PNR_UNITS=nhn_req_pipe`, and each
+unit's flow runs in build/pnr.
 
 Every port of a unit gets the budgets of syn/constraints.sdc against the 2,222 ps
 clock. Every input and output has an external delay of at most 667 ps and at least
 111 ps (30% and 5% of the period), the reset input included. A path that crosses
 units is therefore timed only against these budgets, and the whole path is timed by
-`make synth`, before placement. nhn_req_pipe holds the SF array and is placed
-at 20% utilization, because the macro is 166.6 um tall. The other units are placed at
-40%.
+`make synth`, before placement. Every unit is placed at 40% utilization except
+nhn_req_pipe, which holds the SF array and is placed at 20% because the macro is
+166.6 um tall. Its macros get a 10 um halo, because their pins sit on M4 along one edge
+and the router reaches them only from outside the macro.
 
 After routing, each unit's layout is timed at the slow (WC) and fast (BC) corners with
 the extracted parasitics, reset recovery and removal included (syn/pnr_report.tcl).
@@ -370,9 +365,10 @@ The target fails on a missing report or report section, on an unrouted net, on a
 router DRC violation, or on negative setup or hold slack at either corner
 (scripts/pnr_report.py).
 
-Three units have been laid out to the end on the merged RTL before the round-robin
-mask of nhn_rr_arb was decoded from the grant index (a change that reaches the
-arbiters of nhn_rsp_out), and all three pass (`make pnr PNR_UNITS=...`):
+Three units have been laid out to the end and pass. nhn_ctrl and nhn_rsp_out were run
+on the RTL before the round-robin mask of nhn_rr_arb was decoded from the grant index
+(a change that reaches the arbiters of nhn_rsp_out). nhn_rsp_in was run again on the
+shipped RTL with the same result.
 
 | figure (`make pnr`) | nhn_ctrl | nhn_rsp_in | nhn_rsp_out |
 |---|---|---|---|
@@ -387,26 +383,32 @@ arbiters of nhn_rsp_out), and all three pass (`make pnr PNR_UNITS=...`):
 | worst setup slack, BC | 845.0 ps | 1,306.0 ps | 821.5 ps |
 | worst hold slack, BC | 28.7 ps | 38.3 ps | 38.6 ps |
 
-nhn_req_pipe was run on the RTL before this release's changes and stopped in detailed
-routing, whose first pass ended with 1,815 violations. The figures below come from
-its finished stages, with parasitics estimated from global routing.
+Three more units were stopped for time before their layout finished. Each met timing
+at the last stage it finished, and the two that reached global routing had no overflow
+there. The figures below are the last ones the flow reported, with the parasitics of
+that stage. nhn_req_pipe runs slowly because its core is sized for the macro height at
+20% utilization (38,194 um^2, against 2,105 um^2 for nhn_trackers), and its detailed
+router grew to 9.4 GB. A core that is tall and narrow enough for the two macros, at a
+higher utilization, is the next step for it.
 
-| figure (`make pnr`, nhn_req_pipe, after global routing) | value |
-|---|---|
-| die area | 38,313 um^2 |
-| core area | 37,498 um^2 |
-| standard cells, without tap cells | 7,127 |
-| standard-cell area | 913 um^2 |
-| macro area (two fakeram7_2048x39) | 6,774 um^2 |
-| utilization of the core | 20.5% |
-| hold buffers inserted at the clock tree stage | 1,562 |
-| worst setup slack, WC | 106.7 ps (walk_set_i to alloc_valid_o) |
-| worst hold slack, WC | 48.6 ps |
-| worst setup slack, BC | 505.3 ps |
-| worst hold slack, BC | 12.1 ps |
+| figure (`make pnr`, last stage reached) | nhn_req_pipe | nhn_trackers | nhn_data_path |
+|---|---|---|---|
+| standard cells after synthesis | 4,886, with the two SF macros | 6,265 | 32,185 |
+| last stage finished | global routing | global routing | clock tree |
+| standard cells, with tap, end and buffer cells | 13,165 | 7,730 | 40,842 |
+| hold buffers | 87 | 2 | 6,346 |
+| standard-cell area | 1,094.6 um^2 | 860.0 um^2 | 5,268.4 um^2 |
+| macro area | 6,774.0 um^2 | | |
+| die area | 38,193.7 um^2 | 2,104.7 um^2 | 11,752.1 um^2 |
+| utilization | 21.0% | 44.8% | 46.7% |
+| worst setup slack | 4.5 ps | 186.6 ps | 313.6 ps |
+| worst hold slack | 1.7 ps | 10.0 ps | 0.0 ps |
+| detailed routing when stopped | 80% of the first pass, 901 violations, 52 minutes | 30% of the first pass, 496 violations | not started |
 
-No layout figure has been obtained for nhn_snoop, nhn_ingress, nhn_trackers,
-nhn_mem_port, nhn_io_port or nhn_data_path.
+nhn_snoop, nhn_ingress, nhn_mem_port and nhn_io_port have not been laid out, so
+no layout figure exists for them. An earlier attempt at nhn_req_pipe, with a 2 um
+macro halo on the RTL before this release's changes, ended its first pass of detailed
+routing with 1,815 violations and was stopped there too.
 
 ### Gate-level simulation
 
@@ -417,7 +419,9 @@ model of the macro is not used, because it ORs written data into the word and re
 after an idle cycle. Compiled with `NHN_GATE_LEVEL`, the testbench reads its white-box
 views of the home (tracker occupancy, internal error reports) as idle, because the
 netlist keeps none of those names, so its error reports are seen only through the
-registers and `irq_o`.
+registers and `irq_o`. The cells are inlined and the C++ is compiled without
+optimisation. On the shared 8-core machine under load, the build took 42 minutes (19
+minutes of CPU time) and `smoke` ran in 2 minutes.
 
 `make gls-x` runs the same netlist in Icarus Verilog (dv/gls/nhn_gls_x_tb.sv). Every
 flop and macro word starts at X, every input is idle and known, and reset is held for
@@ -426,12 +430,37 @@ flop and macro word starts at X, every input is idle and known, and reset is hel
 From the second cycle of reset on, every valid, ready and credit output, `apb_pready_o`
 and `irq_o` are checked for X and Z on each cycle.
 
-`make gls-x` passes: every checked output is known from the second cycle of reset
-through the 3,000 cycles after it. With reset never asserted, the same bench reports
-X on every agent valid and credit output, so the check can fail. `make gls` has not
-finished. Its Verilator build of the netlist (about 88,000 cells) and the testbench
-was compiling 384 C++ files on one core when this was written, so the `smoke` result
-on the netlist has not been obtained. The same test passes on the RTL of the pnr build.
+| check | netlist | result |
+|---|---|---|
+| `make gls` (`smoke`, seed 1) | shipped RTL, 90,855 cells | fails |
+| `make gls-x` | shipped RTL, 90,855 cells | not finished |
+| `make gls-x` | RTL before the last merge | passes |
+
+`smoke` fails on the netlist and passes on the RTL of the pnr build with the same seed.
+The first ReadShared of agent 0, a filter miss, is answered with a grant of I where E
+is expected (cycle 2,118). A ReadShared of the same line by agent 1 is then granted E
+where S is expected, and agent 0 is left in I. The netlist of the RTL before the last
+merge fails in the same way. The RTL passes `smoke` with `NHN_GATE_LEVEL` defined as
+well, so the idle white-box views are not the cause. The cause has not been found.
+
+With reset never asserted, the `make gls-x` bench reports X on every agent valid and
+credit output, so that check can fail.
+
+## Release status
+
+Release 1.0 is declared only when every unit is built, both builds meet timing in `make
+synth`, `make pnr` passes, and the known issues hold no data corruption or hang. Every
+unit is built. These are missing:
+
+- The large build fails setup by -196 ps in `make synth`, and the shipped RTL has not
+  been timed in it (see Synthesis and timing).
+- `make pnr` passes for three of the ten units. Three more were stopped before their
+  layout finished, and four have not been laid out (see Layout).
+- `smoke` fails on the synthesized netlist of the pnr build (`make gls`), so the
+  netlist and the RTL differ in a way that has not been explained.
+- The known issues hold two unbounded waits: a tracker that waits for one SNP port
+  while lower-numbered trackers keep storing snoops for that agent, and I/O requests of
+  two reserved classes that can lose every freed tracker to granted agent resends.
 
 ## Known issues
 
@@ -510,13 +539,15 @@ items for `make test`.
   leaves the result of each possible, and its memory write is then not compared with a
   single result. This happens only where an I/O write to the line is not yet known to be
   done.
-- `make pnr` has passed for nhn_ctrl, nhn_rsp_in and nhn_rsp_out only. nhn_req_pipe
-  stopped in detailed routing and the other six units have not been run, so routing,
-  router DRC and post-route timing are unknown for them. The
-  pnr build has 87,991 cells, so the units are laid out one at a time and a path between
-  units is timed only against the port budgets.
-- `make gls` (the `smoke` test on the pnr netlist) has not finished building, so it
-  has no result. `make gls-x` passes.
+- `make pnr` passes for nhn_ctrl, nhn_rsp_in and nhn_rsp_out only. nhn_req_pipe,
+  nhn_trackers and nhn_data_path met timing at the last stage they reached but were
+  stopped in detailed routing or before it, and nhn_snoop, nhn_ingress, nhn_mem_port and
+  nhn_io_port have not been laid out, so routing, router DRC and post-route timing are
+  unknown for them. The pnr build has 90,855 cells, so the units are laid out one at a
+  time and a path between units is timed only against the port budgets.
+- `smoke` fails on the synthesized netlist of the pnr build (`make gls`) and passes on
+  its RTL. The first ReadShared miss of agent 0 is granted I instead of E. The cause
+  has not been found.
 - At the fast corner (BC), OpenSTA reports that the timing arcs of the XOR and XNOR
   cells of the platform's FF library are not found in the SS library cells (STA-1111),
   so the fast-corner delays of those cells are in doubt.
