@@ -433,7 +433,7 @@ and `irq_o` are checked for X and Z on each cycle.
 | check | netlist | result |
 |---|---|---|
 | `make gls` (`smoke`, seed 1) | shipped RTL, 90,855 cells | fails |
-| `make gls-x` | shipped RTL, 90,855 cells | not finished |
+| `make gls-x` | shipped RTL, 90,855 cells | passes |
 | `make gls-x` | RTL before the last merge | passes |
 
 `smoke` fails on the netlist and passes on the RTL of the pnr build with the same seed.
