@@ -440,10 +440,11 @@ and `irq_o` are checked for X and Z on each cycle.
 The first ReadShared of agent 0, a filter miss, is answered with a grant of I where E
 is expected (cycle 2,118). A ReadShared of the same line by agent 1 is then granted E
 where S is expected, and agent 0 is left in I. The netlist of the RTL before the last
-merge fails in the same way, and so does the shipped netlist with seed 2 and with every
-flop starting at zero, so the initial state is not the cause either. The RTL passes `smoke` with `NHN_GATE_LEVEL` defined as
-well, so the idle white-box views are not the cause. Whether the netlist or the
-Verilator model of the cells is at fault has not been found.
+merge fails in the same way. The RTL passes `smoke` with `NHN_GATE_LEVEL` defined as
+well, so the idle white-box views are not the cause. The shipped netlist fails in the
+same way with seed 2 and with every flop starting at zero, so the initial state is not
+the cause either. Whether the netlist or the Verilator model of the cells is at fault
+has not been found.
 
 With reset never asserted, the `make gls-x` bench reports X on every agent valid and
 credit output, so that check can fail.
