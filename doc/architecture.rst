@@ -299,7 +299,31 @@ streaming rate over four classes fell to half. Each agent has a two-entry
 RetryAck queue and a two-entry CreditGrant queue in ``nhn_rsp_out``. Both are
 written from a register a cycle after the ingress decides, and the room reported
 to the ingress counts that write, so the ingress sends only while the queue has
-room.
+room. The two registers are placed to keep the longest paths of the ingress
+inside one cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Unit
+     - Holds
+   * - ``retry_fire_q``, ``retry_gnt_q``, ``retry_slot_q``
+     - ``nhn_ingress``
+     - The RetryAck choice. The flit is read from the chosen slot in the next
+       cycle and pushed into the queue as it arrives. The slot was freed by the
+       choice, but a new request written into it lands no earlier than the end
+       of that cycle.
+   * - ``grant_push_q``, ``grant_flit_q``
+     - ``nhn_rsp_out``
+     - The CreditGrant, with its agent already decoded to one bit per queue, so
+       the room of each queue is a function of two registers and feeds the grant
+       and offer choice directly.
+
+The round-robin arbiters form both the grant and the next mask from prefix ORs
+of the requests, with no subtraction, and the offer register is loaded through
+the one-hot grant of the chosen class rather than a decoded slot index. None of
+this moves a decision to another cycle.
 
 An issued grant holds a tracker until its granted request takes one. The rule
 counts these held grants as taken trackers. A grant may also be backed by a
@@ -321,7 +345,11 @@ reaches the offer choice in the cycle it changes.
 #. Each class's margin is computed and registered: the free trackers less the
    eviction need, the shortfall of the other classes and the held grants not
    backed by draining trackers. The free, eviction and draining counts are
-   taken in that cycle. The per-class counts, which only set the shortfalls,
+   taken in that cycle. They leave ``nhn_trackers`` through an adder tree over
+   every entry, so the margins are carry-save sums of these counts and of the
+   negated registered terms, with a single carry chain at the end, and the
+   clamp of the held grants that draining trackers do not back is a select
+   between two such sums. The per-class counts, which only set the shortfalls,
    are taken from a register a cycle older, with the tracker that P0 took in
    that cycle added to its class.
 #. The offer and grant choice compares the registered margins with a small

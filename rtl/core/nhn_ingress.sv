@@ -467,17 +467,49 @@ module nhn_ingress
       .valid_o  (retry_fire)
   );
 
-  always_comb begin
-    retry_rsp_o             = '0;
-    retry_rsp_o.agent       = agent_t'(slot_req_q[retry_slot].src);
-    retry_rsp_o.flit.opcode = slot_bad_q[retry_slot] ? RSPO_COMP : RSPO_RETRY_ACK;
-    retry_rsp_o.flit.err    = slot_bad_q[retry_slot];
-    retry_rsp_o.flit.grant  = CS_I;
-    retry_rsp_o.flit.txn_id = slot_req_q[retry_slot].txn_id;
-    retry_rsp_o.flit.qos    = slot_req_q[retry_slot].qos;
+  // The choice is registered and the RetryAck is built from its slot a cycle later, to keep the
+  // slot multiplexer behind the retry arbiter out of one cycle. A new request written into the
+  // freed slot lands at the end of that cycle at the earliest, so the slot still holds the
+  // retried request.
+  logic       retry_fire_q;
+  slot_mask_t retry_gnt_q;
+  slot_idx_t  retry_slot_q;
+  agent_t     retry_agent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_fire_q <= 1'b0;
+      retry_gnt_q  <= '0;
+      retry_slot_q <= '0;
+    end else begin
+      retry_fire_q <= retry_fire;
+      retry_gnt_q  <= retry_fire ? retry_gnt : '0;
+      if (retry_fire) begin
+        retry_slot_q <= retry_slot;
+      end
+    end
   end
 
-  assign retry_rsp_valid_o = retry_fire;
+  always_comb begin
+    retry_agent = '0;
+    for (int unsigned slot = 0; slot < AgentSlots; slot++) begin
+      if (retry_gnt_q[slot]) begin
+        retry_agent = retry_agent | agent_t'(slot / ReqCredits);
+      end
+    end
+  end
+
+  always_comb begin
+    retry_rsp_o             = '0;
+    retry_rsp_o.agent       = retry_agent;
+    retry_rsp_o.flit.opcode = slot_bad_q[retry_slot_q] ? RSPO_COMP : RSPO_RETRY_ACK;
+    retry_rsp_o.flit.err    = slot_bad_q[retry_slot_q];
+    retry_rsp_o.flit.grant  = CS_I;
+    retry_rsp_o.flit.txn_id = slot_req_q[retry_slot_q].txn_id;
+    retry_rsp_o.flit.qos    = slot_req_q[retry_slot_q].qos;
+  end
+
+  assign retry_rsp_valid_o = retry_fire_q;
   assign retry_owes = retry_fire && !slot_bad_q[retry_slot];
 
   // round robin inside each class
@@ -500,7 +532,25 @@ module nhn_ingress
     );
   end
 
+  // the offer is loaded through the one-hot grant, which is shorter than a decoded index
+  slot_mask_t sel_gnt;
+  req_t       sel_req;
+  logic       sel_needs_trk;
+  logic       sel_granted;
+
   assign sel_slot = class_idx[sel_class];
+  assign sel_gnt  = class_gnt[sel_class];
+
+  always_comb begin
+    sel_req       = '0;
+    sel_needs_trk = 1'b0;
+    sel_granted   = 1'b0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      sel_req       = req_t'(sel_req | (slot_req_q[slot] & {$bits(req_t){sel_gnt[slot]}}));
+      sel_needs_trk = sel_needs_trk | (sel_gnt[slot] && slot_needs_trk[slot]);
+      sel_granted   = sel_granted | (sel_gnt[slot] && slot_granted[slot]);
+    end
+  end
 
   // slot state
   always_comb begin
@@ -575,9 +625,9 @@ module nhn_ingress
     end else if (load_offer) begin
       offer_valid_q     <= 1'b1;
       offer_slot_q      <= sel_slot;
-      offer_req_q       <= slot_req_q[sel_slot];
-      offer_needs_trk_q <= slot_needs_trk[sel_slot];
-      offer_granted_q   <= slot_granted[sel_slot];
+      offer_req_q       <= sel_req;
+      offer_needs_trk_q <= sel_needs_trk;
+      offer_granted_q   <= sel_granted;
     end else if (!keep_offer) begin
       offer_valid_q <= 1'b0;
     end
@@ -739,7 +789,7 @@ module nhn_ingress
 
   logic unused_arb;
 
-  assign unused_arb = ^{class_gnt, class_gnt_valid, retry_gnt, io_req_i.src};
+  assign unused_arb = ^{class_gnt_valid, io_req_i.src};
 
   // checks
   `NHN_ASSERT(a_ingress_offer_live,
@@ -756,7 +806,9 @@ module nhn_ingress
   `NHN_ASSERT_NEVER(a_ingress_retry_io, retry_fire && (retry_slot >= slot_idx_t'(AgentSlots)))
   `NHN_ASSERT_NEVER(a_ingress_io_grant_twice, io_grant && io_grant_q[grant_class])
   `NHN_ASSERT_NEVER(a_ingress_retry_no_room,
-                    retry_rsp_valid_o && !retry_rsp_room_i[retry_rsp_o.agent])
+                    retry_fire && !retry_rsp_room_i[agent_t'(slot_req_q[retry_slot].src)])
+  `NHN_ASSERT(a_ingress_retry_agent,
+              !retry_fire_q || (retry_rsp_o.agent == agent_t'(slot_req_q[retry_slot_q].src)))
   `NHN_ASSERT_NEVER(a_ingress_retry_offered, retry_fire && load_offer && (sel_slot == retry_slot))
   `NHN_ASSERT(a_ingress_err_count, err_valid_o == (err_num_o != '0))
 

@@ -125,7 +125,6 @@ module nhn_ingress_grant
   count_t  [NumClasses-1:0] others_short;
   count_t                   reserved_sum;
   count_t                   reserved_total;
-  count_t                   drain_backing;
   margin_t                  free_margin;
   margin_t [NumClasses-1:0] base_offer;
   margin_t [NumClasses-1:0] base_grant;
@@ -177,15 +176,48 @@ module nhn_ingress_grant
   // Grants also count trackers that wait only for memory data and CompAck, because a grant
   // held on a free tracker idles it for the whole resend. A new request may take a free
   // tracker only beyond the grants that the draining trackers do not cover.
-  assign drain_backing = (drain_count < reserved_total) ? drain_count : reserved_total;
-  assign free_margin   = margin_t'(free_count) - margin_t'(evict_need);
+  assign free_margin = margin_t'(free_count) - margin_t'(evict_need);
+
+  // The tracker counts arrive late through an adder tree, so the offer and grant margins are
+  // formed as carry-save sums with one carry chain after them, with the eviction need written
+  // as the live evictions up to the reserve less the reserve. The registered terms are negated
+  // beforehand, and the zero clamp of the grants that draining trackers do not cover is a
+  // select between two sums.
+  function automatic margin_t add_three(margin_t first, margin_t second, margin_t third);
+    margin_t sum;
+    margin_t carry;
+    sum   = first ^ second ^ third;
+    carry = ((first & second) | (first & third) | (second & third)) << 1;
+    return sum + carry;
+  endfunction
+
+  function automatic margin_t add_four(margin_t first, margin_t second, margin_t third,
+                                       margin_t fourth);
+    margin_t sum;
+    margin_t carry;
+    sum   = first ^ second ^ third;
+    carry = ((first & second) | (first & third) | (second & third)) << 1;
+    return add_three(sum, carry, fourth);
+  endfunction
+
+  count_t                   evict_live;
+  logic                     drain_covers;
+  margin_t [NumClasses-1:0] offer_debit;
+  margin_t [NumClasses-1:0] grant_debit;
+
+  assign evict_live = (trk_evict_count_i >= (TrkW + 1)'(EvictReserve)) ? count_t'(EvictReserve) :
+      count_t'(trk_evict_count_i);
+  assign drain_covers = (drain_count >= reserved_total);
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      base_offer[cls] = free_margin - (margin_t'(reserved_total - drain_backing)
-          + margin_t'(others_short[cls]));
-      base_grant[cls] = free_margin - (margin_t'(reserved_total) - margin_t'(drain_count)
-          + margin_t'(others_short[cls]));
+      offer_debit[cls] = -(margin_t'(EvictReserve) + margin_t'(others_short[cls]));
+      grant_debit[cls] = offer_debit[cls] - margin_t'(reserved_total);
+      base_grant[cls] = add_four(margin_t'(free_count), margin_t'(drain_count),
+                                 margin_t'(evict_live), grant_debit[cls]);
+      base_offer[cls] = drain_covers ?
+          add_three(margin_t'(free_count), margin_t'(evict_live), offer_debit[cls]) :
+          base_grant[cls];
     end
   end
 

@@ -16,14 +16,29 @@ module nhn_rr_arb #(
   logic [Width-1:0] mask_q;
   logic [Width-1:0] mask_d;
   logic [Width-1:0] req_masked;
-  logic [Width-1:0] gnt_masked;
-  logic [Width-1:0] gnt_unmasked;
+  logic [Width-1:0] below_masked;
+  logic [Width-1:0] below_any;
+  logic             use_masked;
 
-  // requests above the last grant first, then wrap around
+  // Requests above the last grant go first, then the order wraps around. The grant and the next
+  // mask both come from prefix ORs of the requests, to keep a carry chain and an index decode
+  // off the path into the mask.
   assign req_masked = req_i & mask_q;
-  assign gnt_masked = req_masked & ~(req_masked - Width'(1));
-  assign gnt_unmasked = req_i & ~(req_i - Width'(1));
-  assign gnt_o = (req_masked != '0) ? gnt_masked : gnt_unmasked;
+  assign use_masked = (req_masked != '0);
+
+  always_comb begin
+    for (int unsigned bit_idx = 0; bit_idx < Width; bit_idx++) begin
+      below_masked[bit_idx] = 1'b0;
+      below_any[bit_idx]    = 1'b0;
+      for (int unsigned lower = 0; lower < bit_idx; lower++) begin
+        below_masked[bit_idx] = below_masked[bit_idx] | req_masked[lower];
+        below_any[bit_idx]    = below_any[bit_idx] | req_i[lower];
+      end
+    end
+  end
+
+  assign gnt_o   = use_masked ? (req_masked & ~below_masked) : (req_i & ~below_any);
+  assign mask_d  = use_masked ? below_masked : below_any;
   assign valid_o = (req_i != '0);
 
   always_comb begin
@@ -35,20 +50,11 @@ module nhn_rr_arb #(
     end
   end
 
-  // The mask keeps the positions strictly above the granted one. It is decoded from the grant
-  // index rather than formed by a subtraction on the grant, which kept a carry chain behind
-  // the grant on the path into the mask register.
-  always_comb begin
-    for (int unsigned bit_idx = 0; bit_idx < Width; bit_idx++) begin
-      mask_d[bit_idx] = (bit_idx > 32'(idx_o));
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_q <= '1;
     end else if (advance_i && valid_o) begin
-      mask_q <= (mask_d == '0) ? '1 : mask_d;
+      mask_q <= mask_d | {Width{gnt_o[Width-1]}};
     end
   end
 

@@ -43,33 +43,26 @@ module nhn_rsp_out
   assign trk_push = (trk_rsp_valid_i && trk_rsp_ready_o) ? agent_onehot(trk_rsp_i.agent) : '0;
   assign evict_push = evict_comp_valid_i ? agent_onehot(evict_comp_i.agent) : '0;
 
-  // RetryAck and CreditGrant reach their queues a cycle late, to keep the queue writes out of
-  // the ingress admission cone
-  logic      retry_valid_q;
-  rspo_req_t retry_q;
-  logic      grant_valid_q;
-  rspo_req_t grant_q;
+  // The ingress registers its RetryAck choice, so a RetryAck is pushed as it arrives. A
+  // CreditGrant reaches its queue a cycle late, and its agent is decoded before the register,
+  // because the room it leaves feeds the grant and offer choice in the ingress.
+  agent_mask_t grant_push_q;
+  rspo_flit_t  grant_flit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retry_valid_q <= 1'b0;
-      retry_q       <= '0;
-      grant_valid_q <= 1'b0;
-      grant_q       <= '0;
+      grant_push_q <= '0;
+      grant_flit_q <= '0;
     end else begin
-      retry_valid_q <= retry_rsp_valid_i;
-      grant_valid_q <= grant_rsp_valid_i;
-      if (retry_rsp_valid_i) begin
-        retry_q <= retry_rsp_i;
-      end
+      grant_push_q <= grant_rsp_valid_i ? agent_onehot(grant_rsp_i.agent) : '0;
       if (grant_rsp_valid_i) begin
-        grant_q <= grant_rsp_i;
+        grant_flit_q <= grant_rsp_i.flit;
       end
     end
   end
 
-  assign retry_push = retry_valid_q ? agent_onehot(retry_q.agent) : '0;
-  assign grant_push = grant_valid_q ? agent_onehot(grant_q.agent) : '0;
+  assign retry_push = retry_rsp_valid_i ? agent_onehot(retry_rsp_i.agent) : '0;
+  assign grant_push = grant_push_q;
 
   for (genvar agent_idx = 0; agent_idx < NumAgents; agent_idx++) begin : g_port
     nhn_rsp_out_port u_port (
@@ -84,12 +77,12 @@ module nhn_rsp_out
         .evict_flit_i      (evict_comp_i.flit),
         .evict_sent_o      (evict_comp_sent_o[agent_idx]),
         .retry_push_i      (retry_push[agent_idx]),
-        .retry_flit_i      (retry_q.flit),
+        .retry_flit_i      (retry_rsp_i.flit),
         .retry_room_o      (retry_rsp_room_o[agent_idx]),
         .retry_sent_o      (retry_sent_o[agent_idx]),
         .retry_sent_class_o(retry_sent_class_o[agent_idx]),
         .grant_push_i      (grant_push[agent_idx]),
-        .grant_flit_i      (grant_q.flit),
+        .grant_flit_i      (grant_flit_q),
         .grant_room_o      (grant_rsp_room_o[agent_idx]),
         .rspo_valid_o      (rspo_valid_o[agent_idx]),
         .rspo_flit_o       (rspo_flit_o[agent_idx]),
