@@ -181,7 +181,7 @@ module nhn_connect
   assign sweep_active_o = (removing != '0);
 
   // checks
-  `NHN_ASSERT(a_connect_set_range, 32'(set_q) < SfSets)
+  `NHN_INVARIANT(a_connect_set_range, 32'(set_q) < SfSets)
   `NHN_ASSERT(a_connect_drain_needs_masked, (drain_q != '0) |-> (removing != '0))
   `NHN_ASSERT_KNOWN(a_connect_port_known, port_connected_o)
 

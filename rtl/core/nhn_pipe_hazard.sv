@@ -200,5 +200,10 @@ module nhn_pipe_hazard
   // checks
   `NHN_ASSERT_ONEHOT0(a_hazard_one_tail, p2_chain_q)
   `NHN_ASSERT_NEVER(a_hazard_tail_idle, |(p3_chain_q & ~trk_busy_i & ~trk_free_i))
+  `NHN_INVARIANT(i_hazard_tail_live_p2, (p2_chain_q & ~trk_busy_i & ~trk_free_i) == '0)
+  `NHN_INVARIANT(i_hazard_tail_live_p3, (p3_chain_q & ~trk_busy_i & ~trk_free_i) == '0)
+  `NHN_INVARIANT(i_hazard_pred, (p3_chain_q == '0) || (p3_chain_q == (trk_mask_t'(1) << p3_pred_q)))
+  `NHN_INVARIANT(i_hazard_one_tail_p2, (p2_chain_q & (p2_chain_q - trk_mask_t'(1))) == '0)
+  `NHN_INVARIANT(i_hazard_one_tail_p3, (p3_chain_q & (p3_chain_q - trk_mask_t'(1))) == '0)
 
 endmodule

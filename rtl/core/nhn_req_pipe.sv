@@ -660,9 +660,9 @@ module nhn_req_pipe
 
   for (genvar older = 2; older <= Stages; older++) begin : g_interlock
     for (genvar younger = 1; younger < older; younger++) begin : g_pair
-      `NHN_ASSERT_NEVER(a_pipe_same_set,
-                        stage_valid_q[older] && stage_valid_q[younger] &&
-                        (stage_set[older] == stage_set[younger]))
+      `NHN_INVARIANT(a_pipe_same_set,
+                     !(stage_valid_q[older] && stage_valid_q[younger] &&
+                       (stage_set[older] == stage_set[younger])))
     end
   end
 

@@ -116,5 +116,7 @@ module nhn_sf_array
   `NHN_ASSERT_NEVER(a_sf_array_read_in_init, rd_valid_i && !init_done_q)
   `NHN_ASSERT_NEVER(a_sf_array_write_in_init, wr_valid_i && !init_done_q)
   `NHN_ASSERT(a_sf_array_init_done_stable, $past(init_done_q) |-> init_done_q)
+  `NHN_INVARIANT(i_sf_array_init_state, init_q != init_done_q)
+  `NHN_INVARIANT(i_sf_array_init_row, !init_q || (32'(init_row_q) < SfRows))
 
 endmodule

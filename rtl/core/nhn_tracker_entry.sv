@@ -650,4 +650,14 @@ module nhn_tracker_entry
   `NHN_ASSERT_NEVER(a_wdone_unwanted, wdone_gnt_i && !wdone_want_o)
   `NHN_ASSERT_NEVER(a_free_while_busy, free_q && busy_o)
 
+  // invariants for the unbounded proofs
+  `NHN_INVARIANT(
+      i_phase_known,
+      phase_q inside {TRK_IDLE, TRK_PASS, TRK_CHAIN, TRK_WAKE, TRK_PARK, TRK_REPLAY, TRK_EXEC})
+  `NHN_INVARIANT(i_free_idle, !free_q || (phase_q == TRK_IDLE))
+  `NHN_INVARIANT(i_buffer_in_exec, !buf_held_q || in_exec)
+  `NHN_INVARIANT(i_work_in_exec, in_exec || !work_left(work_q))
+  `NHN_INVARIANT(i_evict_in_exec, !evict_q || in_exec || (phase_q == TRK_IDLE))
+  `NHN_INVARIANT(i_refused_in_exec, !refused_q || in_exec || (phase_q == TRK_IDLE))
+
 endmodule

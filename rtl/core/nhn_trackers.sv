@@ -650,4 +650,61 @@ module nhn_trackers
   `NHN_ASSERT_NEVER(a_line_two_heads, line_two_heads)
 `endif
 
+  // invariants for the unbounded proofs
+`ifdef NHN_INVARIANTS
+  trk_mask_t                                    head;
+  trk_mask_t                                    chained;
+  trk_mask_t                                    successor;
+  trk_mask_t                                    tail;
+  trk_mask_t [NumTrackers-1:0]                  line_head;
+  logic      [NumTrackers-1:0][NumTrackers-1:0] shared_head;
+  logic      [NumTrackers-1:0][NumTrackers-1:0] shared_pred;
+
+  for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_invariant
+    assign head[trk] = busy[trk] && !evict[trk] && !refused[trk] &&
+        (phase[trk] inside {TRK_EXEC, TRK_WAKE, TRK_PARK, TRK_REPLAY});
+    assign chained[trk] = busy[trk] && (phase[trk] == TRK_CHAIN);
+    assign tail[trk] = busy[trk] && !has_succ[trk] && !refused[trk] && (phase[trk] != TRK_PASS);
+
+    // a chain hangs from a head, an eviction, or a tracker in its pass or free cycle
+    for (genvar other = 0; other < NumTrackers; other++) begin : g_head
+      assign line_head[trk][other] = (line[other] == line[trk]) &&
+          (head[other] || free_pulse[other] ||
+           (busy[other] && (phase[other] inside {TRK_PASS, TRK_EXEC})));
+    end
+
+    for (genvar other = 0; other < NumTrackers; other++) begin : g_pair
+      if (other > trk) begin : g_upper
+        assign shared_head[trk][other] = (line[trk] == line[other]) &&
+            ((head[trk] && head[other]) || (tail[trk] && tail[other]));
+        assign shared_pred[trk][other] = chained[trk] && chained[other] &&
+            ((pred[trk] == pred[other]) ||
+             ((pred[trk] == trk_t'(other)) && (pred[other] == trk_t'(trk))));
+      end else begin : g_lower
+        assign shared_head[trk][other] = 1'b0;
+        assign shared_pred[trk][other] = 1'b0;
+      end
+    end
+
+    `NHN_INVARIANT(i_chain_pred_live, !chained[trk] || busy[pred[trk]] || free_pulse[pred[trk]])
+    `NHN_INVARIANT(i_chain_pred_line, !chained[trk] || (line[pred[trk]] == line[trk]))
+    `NHN_INVARIANT(i_chain_pred_other, !chained[trk] || (pred[trk] != trk_t'(trk)))
+    `NHN_INVARIANT(i_chain_pred_link, !chained[trk] || has_succ[pred[trk]])
+    `NHN_INVARIANT(i_chain_has_head, !chained[trk] || (line_head[trk] != '0))
+    `NHN_INVARIANT(i_successor_exists, !(busy[trk] && has_succ[trk]) || (successor[trk] != '0))
+  end
+
+  always_comb begin
+    successor = '0;
+    for (int trk = 0; trk < NumTrackers; trk++) begin
+      if (chained[trk]) begin
+        successor[pred[trk]] = 1'b1;
+      end
+    end
+  end
+
+  `NHN_INVARIANT(i_one_head_per_line, shared_head == '0)
+  `NHN_INVARIANT(i_one_successor, shared_pred == '0)
+`endif
+
 endmodule

@@ -31,6 +31,27 @@
 
 `endif
 
+// Invariants are also read by the proofs. Yosys defines SYNTHESIS, so under FORMAL they are
+// written as plain clocked assertions, the only form it takes.
+`ifdef FORMAL
+`define NHN_INVARIANTS
+`elsif SYNTHESIS
+`else
+`define NHN_INVARIANTS
+`endif
+
+`ifdef FORMAL
+
+`define NHN_INVARIANT(name, prop, clk = clk_i, rst_n = rst_ni) \
+  name: assert property (@(posedge clk) disable iff (!(rst_n)) (prop));
+
+`else
+
+`define NHN_INVARIANT(name, prop, clk = clk_i, rst_n = rst_ni) \
+  `NHN_ASSERT(name, prop, clk, rst_n)
+
+`endif
+
 // Elaboration-time parameter checks hold in every tool.
 `define NHN_STATIC_ASSERT(name, cond, msg) \
   if (!(cond)) begin : name \
