@@ -30,10 +30,10 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 TEST_ENV = BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) VERILATOR="$(VERILATOR)" \
 	VERILATOR_SIM_FLAGS="$(TEST_SIM_FLAGS)" EXTRA_FILES="$(TEST_EXTRA_FILES)"
 
-.PHONY: help lint elab test regress coverage formal formal-deep model mutants synth pnr gls-netlist gls gls-x clean
+.PHONY: help lint elab test regress coverage formal formal-deep formal-prove model mutants synth pnr gls-netlist gls gls-x clean
 
 help:
-	@echo "targets: lint elab test regress coverage formal formal-deep model mutants synth pnr gls gls-x clean"
+	@echo "targets: lint elab test regress coverage formal formal-deep formal-prove model mutants synth pnr gls gls-x clean"
 
 # each build is linted and elaborated as its own job
 lint:
@@ -81,9 +81,14 @@ formal:
 	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) VERILATOR="$(VERILATOR)" \
 	  VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS) -j $(JOBS)" scripts/formal.sh
 
-# the cover task and the proof to the depth of its deepest event, outside CI
+# the cover tasks and the proof to the depth of the deepest event, outside CI
 formal-deep:
-	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) FORMAL_TASKS="cover deep" FORMAL_SIM=no scripts/formal.sh
+	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) FORMAL_TASKS="cover cover_chain deep" FORMAL_SIM=no \
+	  scripts/formal.sh
+
+# k-induction of one_active and the invariants, outside CI
+formal-prove:
+	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) FORMAL_TASKS="prove" FORMAL_SIM=no scripts/formal.sh
 
 model:
 	@scripts/run_models.sh $(BUILD_DIR)/model

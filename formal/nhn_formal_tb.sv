@@ -741,6 +741,153 @@ module nhn_formal_tb
     assign trk_evict[t] = u_top.u_trackers.g_entry[t].u_entry.evict_q;
   end
 
+  // pipeline and tracker invariants for the unbounded proofs
+  localparam int unsigned Stages = 4;
+
+  logic       [       Stages:1] stage_valid;
+  pipe_kind_e [       Stages:1] stage_kind;
+  logic       [       Stages:1] stage_has_trk;
+  trk_t       [       Stages:1] stage_trk;
+  line_t      [       Stages:1] stage_line;
+  logic       [       Stages:1] stage_new;
+  trk_mask_t  [       Stages:1] stage_tails;
+  logic       [       Stages:1] stage_phase_ok;
+  logic       [       Stages:1] stage_alone;
+  trk_mask_t                    trk_busy;
+  trk_mask_t                    trk_staged;
+  trk_mask_t                    has_succ;
+  trk_mask_t                    pin_valid;
+  way_t       [NumTrackers-1:0] pin_way;
+  trk_mask_t                    p2_chain;
+  trk_mask_t                    p3_chain;
+  logic                         second;
+  logic                         p4_chains;
+  logic                         reent_valid;
+  trk_t                         reent_idx;
+  logic                         reent_held_ok;
+  logic                         reent_offer_ok;
+  logic       [            1:0] chain_off_line;
+  trk_mask_t                    unpinned;
+
+  assign trk_busy = u_top.u_trackers.busy;
+  assign has_succ = u_top.u_trackers.has_succ;
+  assign pin_valid = u_top.u_trackers.pin_valid;
+  assign pin_way = u_top.u_trackers.pin_way;
+  assign p2_chain = u_top.u_req_pipe.u_hazard.p2_chain_q;
+  assign p3_chain = u_top.u_req_pipe.u_hazard.p3_chain_q;
+  assign second = (u_top.u_req_pipe.u_hazard.p2_second_q != '0) ||
+      u_top.u_req_pipe.u_hazard.p2_evict_second_q || u_top.u_req_pipe.u_hazard.p3_second_q;
+  assign p4_chains = u_top.u_req_pipe.p4_act_q.act inside {ACT_CHAIN, ACT_BOUNCE};
+  assign reent_valid = u_top.u_trackers.u_reent.valid_q;
+  assign reent_idx = u_top.u_trackers.u_reent.idx_q;
+  assign reent_held_ok = !reent_valid || u_top.u_trackers.reent_want[reent_idx];
+  assign reent_offer_ok = !reent_valid ||
+      (u_top.u_trackers.u_reent.offer_q == u_top.u_trackers.reent_offer[reent_idx]);
+
+  for (genvar s = 1; s <= Stages; s++) begin : g_stage
+    trk_mask_t own;
+
+    assign stage_valid[s] = u_top.u_req_pipe.stage_valid_q[s];
+    assign stage_kind[s] = u_top.u_req_pipe.stage_kind_q[s];
+    assign stage_has_trk[s] = u_top.u_req_pipe.stage_has_trk_q[s];
+    assign stage_trk[s] = u_top.u_req_pipe.stage_trk_q[s];
+    assign stage_line[s] = addr_line(u_top.u_req_pipe.stage_req_q[s].addr);
+    assign stage_new[s] = stage_valid[s] && (stage_kind[s] == PIPE_NEW);
+    assign own = stage_has_trk[s] ? trk_mask_t'(1) << stage_trk[s] : '0;
+
+    always_comb begin
+      stage_tails[s] = '0;
+      stage_alone[s] = 1'b1;
+      for (int t = 0; t < NumTrackers; t++) begin
+        if (trk_busy[t] && (trk_line[t] == stage_line[s]) && !own[t]) begin
+          stage_tails[s][t] = !has_succ[t];
+          stage_alone[s] = stage_alone[s] && (trk_phase[t] == TRK_CHAIN);
+        end
+      end
+    end
+
+    assign stage_phase_ok[s] = !(stage_valid[s] && stage_has_trk[s]) ||
+        (((s == 1) && (stage_kind[s] == PIPE_NEW)) ? (trk_phase[stage_trk[s]] == TRK_IDLE) :
+                                                      (trk_phase[stage_trk[s]] == TRK_PASS));
+
+    logic line_ok;
+    logic walk_ok;
+    logic fresh_ok;
+    logic reentry_ok;
+
+    assign line_ok = !(stage_valid[s] && stage_has_trk[s] &&
+                       (trk_phase[stage_trk[s]] == TRK_PASS)) ||
+        (trk_line[stage_trk[s]] == stage_line[s]);
+    assign walk_ok = !(stage_valid[s] && (stage_kind[s] == PIPE_WALK)) || !stage_has_trk[s];
+    assign fresh_ok = !(stage_new[s] && stage_has_trk[s] && (s > 1)) || !has_succ[stage_trk[s]];
+    assign reentry_ok = !(stage_valid[s] && (stage_kind[s] inside {PIPE_WAKE, PIPE_REPLAY})) ||
+        stage_alone[s];
+
+    `NHN_INVARIANT(i_stage_phase, stage_phase_ok[s])
+    `NHN_INVARIANT(i_stage_line, line_ok)
+    `NHN_INVARIANT(i_walk_untracked, walk_ok)
+    `NHN_INVARIANT(i_new_no_successor, fresh_ok)
+    `NHN_INVARIANT(i_reentry_alone, reentry_ok)
+  end
+
+  always_comb begin
+    trk_staged = '0;
+    for (int s = 1; s <= Stages; s++) begin
+      if (stage_valid[s] && stage_has_trk[s] && !((s == 1) && (stage_kind[s] == PIPE_NEW))) begin
+        trk_staged[stage_trk[s]] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_trk_staged
+    `NHN_INVARIANT(i_pass_staged, (trk_phase[t] != TRK_PASS) || trk_staged[t])
+  end
+
+  always_comb begin
+    chain_off_line = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (trk_busy[t] && (trk_line[t] != stage_line[2]) && p2_chain[t]) begin
+        chain_off_line[0] = 1'b1;
+      end
+      if (trk_busy[t] && (trk_line[t] != stage_line[3]) && p3_chain[t]) begin
+        chain_off_line[1] = 1'b1;
+      end
+    end
+  end
+
+  // a pass reads the set as the posted writes left it, and an executing tracker pins its way
+  always_comb begin
+    unpinned = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      for (int w = 0; w < SfWays; w++) begin
+        automatic sf_entry_t entry = word_entry(sf_q[w]);
+        automatic logic held = (entry.state != SF_I) && (entry.tag == line_tag(trk_line[t]));
+        automatic logic pinned = pin_valid[t] && (pin_way[t] == way_t'(w));
+        if (trk_busy[t] && (trk_phase[t] == TRK_EXEC) && !trk_evict[t] && held && !pinned) begin
+          unpinned[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  `NHN_INVARIANT(i_chain_line, chain_off_line == '0)
+  `NHN_INVARIANT(
+      i_read_current,
+      !stage_valid[3] || (stage_kind[3] == PIPE_WALK) || (u_top.u_req_pipe.p3_words_q == sf_q))
+  `NHN_INVARIANT(i_exec_pinned, unpinned == '0)
+  `NHN_INVARIANT(i_reentry_held, reent_held_ok)
+  `NHN_INVARIANT(i_reentry_offer, reent_offer_ok)
+  `NHN_INVARIANT(i_init_quiet, u_top.init_done || ((stage_valid == '0) && (trk_busy == '0)))
+  `NHN_INVARIANT(i_chain_at_p2, stage_new[2] || (p2_chain == '0))
+  `NHN_INVARIANT(i_chain_at_p3, stage_new[3] || (p3_chain == '0))
+  `NHN_INVARIANT(i_chain_tail_p2, (p2_chain & trk_busy & has_succ) == '0)
+  `NHN_INVARIANT(i_chain_tail_p3, (p3_chain & trk_busy & has_succ) == '0)
+  `NHN_INVARIANT(i_tails_at_p2, !stage_new[2] || ((stage_tails[2] & ~p2_chain) == '0))
+  `NHN_INVARIANT(i_tails_at_p3, !stage_new[3] || ((stage_tails[3] & ~p3_chain) == '0))
+  `NHN_INVARIANT(i_tails_at_p4, !stage_new[4] || (stage_tails[4] == '0) || p4_chains)
+  `NHN_INVARIANT(i_no_refusal, (u_top.u_trackers.refused & trk_busy) == '0)
+  `NHN_INVARIANT(i_no_second, !second)
+
   // legal agents and memory never cause an error report
   logic no_error;
 
@@ -885,6 +1032,20 @@ module nhn_formal_tb
   always_ff @(posedge clk_i) begin
     past_valid_q <= 1'b1;
   end
+
+`ifdef NHN_FORMAL_GUIDE
+  // Narrowed agents for the chain search: one line, reads and CleanShared only. Every trace
+  // of these agents is also a trace of the full ones, so a cover step found here bounds the
+  // first step of the full harness from above.
+  always_comb begin
+    for (int a = 0; a < NumAgents; a++) begin
+      assume (req_line_i[a] == 2'd0);
+      assume (req_op_i[a] inside {4'd0, 4'd1, 4'd7});
+      assume (req_qos_i[a] == class_t'(0));
+      assume (!drop_go_i[a] && !store_go_i[a]);
+    end
+  end
+`endif
 
   always_comb begin
     assume (rst_ni == past_valid_q);

@@ -12,7 +12,7 @@ out=$BUILD_DIR/formal
 mkdir -p "$out"
 status=0
 
-tools=("$SBY" yosys bitwuzla)
+tools=("$SBY" yosys yices-smt2)
 [[ $RUN_SIM == yes ]] && tools+=("$VERILATOR")
 for tool in "${tools[@]}"; do
   command -v "$tool" >/dev/null || {
