@@ -751,6 +751,7 @@ module nhn_formal_tb
   line_t      [       Stages:1] stage_line;
   logic       [       Stages:1] stage_new;
   trk_mask_t  [       Stages:1] stage_tails;
+  trk_mask_t  [       Stages:1] stage_own;
   logic       [       Stages:1] stage_phase_ok;
   logic       [       Stages:1] stage_alone;
   trk_mask_t                    trk_busy;
@@ -794,6 +795,7 @@ module nhn_formal_tb
     assign stage_line[s] = addr_line(u_top.u_req_pipe.stage_req_q[s].addr);
     assign stage_new[s] = stage_valid[s] && (stage_kind[s] == PIPE_NEW);
     assign own = stage_has_trk[s] ? trk_mask_t'(1) << stage_trk[s] : '0;
+    assign stage_own[s] = own;
 
     always_comb begin
       stage_tails[s] = '0;
@@ -880,6 +882,8 @@ module nhn_formal_tb
   `NHN_INVARIANT(i_init_quiet, u_top.init_done || ((stage_valid == '0) && (trk_busy == '0)))
   `NHN_INVARIANT(i_chain_at_p2, stage_new[2] || (p2_chain == '0))
   `NHN_INVARIANT(i_chain_at_p3, stage_new[3] || (p3_chain == '0))
+  `NHN_INVARIANT(i_chain_not_own,
+                 ((p2_chain & stage_own[2]) == '0) && ((p3_chain & stage_own[3]) == '0))
   `NHN_INVARIANT(i_chain_tail_p2, (p2_chain & trk_busy & has_succ) == '0)
   `NHN_INVARIANT(i_chain_tail_p3, (p3_chain & trk_busy & has_succ) == '0)
   `NHN_INVARIANT(i_tails_at_p2, !stage_new[2] || ((stage_tails[2] & ~p2_chain) == '0))

@@ -652,59 +652,64 @@ module nhn_trackers
 
   // invariants for the unbounded proofs
 `ifdef NHN_INVARIANTS
-  trk_mask_t                                    head;
-  trk_mask_t                                    chained;
-  trk_mask_t                                    successor;
-  trk_mask_t                                    tail;
-  trk_mask_t [NumTrackers-1:0]                  line_head;
-  logic      [NumTrackers-1:0][NumTrackers-1:0] shared_head;
-  logic      [NumTrackers-1:0][NumTrackers-1:0] shared_pred;
-
-  for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_invariant
-    assign head[trk] = busy[trk] && !evict[trk] && !refused[trk] &&
-        (phase[trk] inside {TRK_EXEC, TRK_WAKE, TRK_PARK, TRK_REPLAY});
-    assign chained[trk] = busy[trk] && (phase[trk] == TRK_CHAIN);
-    assign tail[trk] = busy[trk] && !has_succ[trk] && !refused[trk] && (phase[trk] != TRK_PASS);
-
-    // a chain hangs from a head, an eviction, or a tracker in its pass or free cycle
-    for (genvar other = 0; other < NumTrackers; other++) begin : g_head
-      assign line_head[trk][other] = (line[other] == line[trk]) &&
-          (head[other] || free_pulse[other] ||
-           (busy[other] && (phase[other] inside {TRK_PASS, TRK_EXEC})));
-    end
-
-    for (genvar other = 0; other < NumTrackers; other++) begin : g_pair
-      if (other > trk) begin : g_upper
-        assign shared_head[trk][other] = (line[trk] == line[other]) &&
-            ((head[trk] && head[other]) || (tail[trk] && tail[other]));
-        assign shared_pred[trk][other] = chained[trk] && chained[other] &&
-            ((pred[trk] == pred[other]) ||
-             ((pred[trk] == trk_t'(other)) && (pred[other] == trk_t'(trk))));
-      end else begin : g_lower
-        assign shared_head[trk][other] = 1'b0;
-        assign shared_pred[trk][other] = 1'b0;
-      end
-    end
-
-    `NHN_INVARIANT(i_chain_pred_live, !chained[trk] || busy[pred[trk]] || free_pulse[pred[trk]])
-    `NHN_INVARIANT(i_chain_pred_line, !chained[trk] || (line[pred[trk]] == line[trk]))
-    `NHN_INVARIANT(i_chain_pred_other, !chained[trk] || (pred[trk] != trk_t'(trk)))
-    `NHN_INVARIANT(i_chain_pred_link, !chained[trk] || has_succ[pred[trk]])
-    `NHN_INVARIANT(i_chain_has_head, !chained[trk] || (line_head[trk] != '0))
-    `NHN_INVARIANT(i_successor_exists, !(busy[trk] && has_succ[trk]) || (successor[trk] != '0))
-  end
+  trk_mask_t head;
+  trk_mask_t chained;
+  trk_mask_t tail;
+  trk_mask_t successor;
+  trk_mask_t headless;
+  trk_mask_t anchor;
+  logic      two_heads;
+  logic      two_tails;
+  logic      shared_pred;
 
   always_comb begin
-    successor = '0;
+    for (int trk = 0; trk < NumTrackers; trk++) begin
+      head[trk] = busy[trk] && !evict[trk] && !refused[trk] &&
+          (phase[trk] inside {TRK_EXEC, TRK_WAKE, TRK_PARK, TRK_REPLAY});
+      chained[trk] = busy[trk] && (phase[trk] == TRK_CHAIN);
+      tail[trk] = busy[trk] && !has_succ[trk] && !refused[trk] && (phase[trk] != TRK_PASS);
+      // a chain hangs from a head, an eviction, or a tracker in its pass or free cycle
+      anchor[trk] = head[trk] || free_pulse[trk] ||
+          (busy[trk] && (phase[trk] inside {TRK_PASS, TRK_EXEC}));
+    end
+
+    successor   = '0;
+    headless    = chained;
+    two_heads   = 1'b0;
+    two_tails   = 1'b0;
+    shared_pred = 1'b0;
     for (int trk = 0; trk < NumTrackers; trk++) begin
       if (chained[trk]) begin
         successor[pred[trk]] = 1'b1;
       end
+      for (int other = 0; other < NumTrackers; other++) begin
+        if ((line[other] == line[trk]) && anchor[other]) begin
+          headless[trk] = 1'b0;
+        end
+        if ((other > trk) && (line[other] == line[trk])) begin
+          two_heads = two_heads || (head[trk] && head[other]);
+          two_tails = two_tails || (tail[trk] && tail[other]);
+        end
+        if ((other > trk) && chained[trk] && chained[other] &&
+            ((pred[trk] == pred[other]) ||
+             ((pred[trk] == trk_t'(other)) && (pred[other] == trk_t'(trk))))) begin
+          shared_pred = 1'b1;
+        end
+      end
     end
   end
 
-  `NHN_INVARIANT(i_one_head_per_line, shared_head == '0)
-  `NHN_INVARIANT(i_one_successor, shared_pred == '0)
+  for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_invariant
+    `NHN_INVARIANT(i_chain_pred_live, !chained[trk] || busy[pred[trk]] || free_pulse[pred[trk]])
+    `NHN_INVARIANT(i_chain_pred_line, !chained[trk] || (line[pred[trk]] == line[trk]))
+    `NHN_INVARIANT(i_chain_pred_other, !chained[trk] || (pred[trk] != trk_t'(trk)))
+    `NHN_INVARIANT(i_chain_pred_link, !chained[trk] || has_succ[pred[trk]])
+    `NHN_INVARIANT(i_chain_has_head, !headless[trk])
+    `NHN_INVARIANT(i_successor_exists, !(busy[trk] && has_succ[trk]) || successor[trk])
+  end
+
+  `NHN_INVARIANT(i_one_head_per_line, !two_heads && !two_tails)
+  `NHN_INVARIANT(i_one_successor, !shared_pred)
 `endif
 
 endmodule
