@@ -3,13 +3,30 @@ Proofs and coverage
 
 The formal build (2 agents, 4 trackers, one 2-way set, ``rtl/nhn_formal.f``) is
 checked by SymbiYosys through a harness, ``formal/nhn_formal_tb.sv``, that places
-``nhn_top`` between two model agents and a model memory. ``make formal`` runs the
-``bmc`` task of ``formal/nhn_formal.sby`` and, beside it, the same harness in
-Verilator with its choices drawn at random, where every property is checked again as a
-concurrent assertion. ``make formal-deep`` runs the ``cover`` and ``deep`` tasks,
-which take too long for CI. ``make coverage`` reports the line, branch and cover-point
-coverage of the last ``make test``. CI runs ``make formal`` and ``make coverage``
-after the tests.
+``nhn_top`` between two model agents and a model memory. Every task of
+``formal/nhn_formal.sby`` uses smtbmc with yices.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Target
+     - Tasks
+     - Checks
+   * - ``make formal``
+     - ``bmc``
+     - The properties and the invariants to 18 cycles from reset, and beside it the
+       same harness in Verilator with its choices drawn at random, where every
+       property and invariant is checked again as a concurrent assertion.
+   * - ``make formal-deep``
+     - ``cover``, ``cover_chain``, ``deep``
+     - The cover events, and the properties to 29 cycles from reset.
+   * - ``make formal-prove``
+     - ``prove``
+     - k-induction of ``one_active`` and the invariants.
+
+Only ``make formal`` runs in CI, after the tests. ``make coverage`` reports the line,
+branch and cover-point coverage of the last ``make test``, and CI runs it too.
 
 Formal harness
 --------------
@@ -44,6 +61,12 @@ because no property depends on data and the payloads only slow the solver. The I
 port and the APB port are idle, so the connect sequencer and the I/O line operations
 are not exercised.
 
+For the ``cover_chain`` task the agents are narrowed by ``NHN_FORMAL_GUIDE``. Both use
+the first line only, send only ReadShared, ReadUnique and CleanShared in class 0, and
+neither drops nor stores. Every trace of the narrowed agents is also a trace of the
+full ones, so the step at which this task reaches an event bounds the first step of
+the full harness from above.
+
 Properties
 ----------
 
@@ -75,11 +98,98 @@ eviction.
      - No message of an agent waits more than 10 cycles in which the agent holds the
        credit of its channel. This checks the fairness of the harness itself.
 
+The counters of ``completes`` and ``granted`` start when a request is sent or
+retried, so ``granted`` cannot fail before cycle 129 of a trace and ``completes``
+not before cycle 257. The bounds are the specification's figures for the formal
+build, which the interface specification gives under Completion and Grant bound.
+
+Invariants
+----------
+
+The invariants below carry the induction. Each is a concurrent assertion through
+``NHN_INVARIANT`` (``rtl/include/nhn_assert.svh``), which Yosys reads as a clocked
+assertion under ``FORMAL``, so the ``bmc`` and ``prove`` tasks check it, and every
+simulation checks it too. Yosys defines ``SYNTHESIS``, so the checks of the other
+assertion macros never reach the proofs. Invariants that tie units together sit in
+the harness, which sees both sides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Invariant
+     - Module
+     - Statement
+   * - ``i_phase_known``, ``i_free_idle``
+     - ``nhn_tracker_entry``
+     - The phase is a defined state, and the free pulse comes only in ``TRK_IDLE``.
+   * - ``i_buffer_in_exec``, ``i_work_in_exec``
+     - ``nhn_tracker_entry``
+     - A data buffer is held and work is left only in ``TRK_EXEC``.
+   * - ``i_evict_in_exec``, ``i_refused_in_exec``
+     - ``nhn_tracker_entry``
+     - An eviction or refused tracker is in ``TRK_EXEC`` or idle.
+   * - ``i_one_head_per_line``
+     - ``nhn_trackers``
+     - No two trackers of a line are heads (``TRK_EXEC``, ``TRK_WAKE``, ``TRK_PARK`` or
+       ``TRK_REPLAY``, neither an eviction nor refused), and no two are tails (busy,
+       outside ``TRK_PASS``, without a successor and not refused).
+   * - ``i_one_successor``
+     - ``nhn_trackers``
+     - No two chained trackers share a predecessor or name each other.
+   * - ``i_chain_pred_*``, ``i_chain_has_head``, ``i_successor_exists``
+     - ``nhn_trackers``
+     - A chained tracker's predecessor is another tracker of its line that is busy or
+       in its free cycle and has the successor flag set, and its line has a head, an
+       eviction or a tracker in its pass. A busy tracker with the flag set has a
+       chained successor.
+   * - ``i_hazard_*``
+     - ``nhn_pipe_hazard``
+     - The chain masks of P2 and P3 name at most one tracker, which is busy or in its
+       free cycle, and the P3 mask names the tracker in ``p3_pred_q``.
+   * - ``a_pipe_same_set``
+     - ``nhn_req_pipe``
+     - No two passes of one set are in P1 to P4.
+   * - ``a_connect_set_range``
+     - ``nhn_connect``
+     - The SF walk names an existing set.
+   * - ``i_sf_array_init_*``
+     - ``nhn_sf_array``
+     - The initialization walk is either running or done, on an existing row.
+   * - ``i_stage_phase``, ``i_stage_line``, ``i_pass_staged``, ``i_walk_untracked``
+     - harness
+     - A tracked pass names a tracker in ``TRK_PASS`` (in ``TRK_IDLE`` for a new request
+       in P1) with the pass's line, every tracker in ``TRK_PASS`` has a pass, and a walk
+       pass has no tracker.
+   * - ``i_reentry_alone``, ``i_reentry_held``, ``i_reentry_offer``
+     - harness
+     - A re-entering pass has no other tracker of its line outside ``TRK_CHAIN``, and the
+       re-entry offer register holds the current offer of a tracker that wants to
+       re-enter.
+   * - ``i_chain_at_p*``, ``i_chain_tail_p*``, ``i_chain_line``, ``i_chain_not_own``,
+       ``i_tails_at_p*``, ``i_new_no_successor``
+     - harness
+     - The chain masks are set only for a new request in their stage, name a tail of
+       the request's line other than its own tracker, and include every tail of it. A new request that meets a
+       tail at P4 chains or bounces, and a new request's tracker has no successor.
+   * - ``i_no_refusal``, ``i_no_second``
+     - harness
+     - Legal agents never cause a second-request refusal.
+   * - ``i_init_quiet``
+     - harness
+     - No pass and no tracker is busy before the SF initialization ends.
+   * - ``i_read_current``, ``i_exec_pinned``
+     - harness
+     - P3 sees the set as the posted writes left it, and an executing tracker whose
+       line is in the SF pins its way.
+
 Cover task
 ----------
 
-The cover task shows which depth the proof needs to reach the cases that matter. Each
-event is marked in the harness and is reached from reset in the step given.
+The cover tasks show which depth the proof needs to reach the cases that matter. Each
+event is marked in the harness. The step is the first step at which the ``cover`` task
+reaches it from reset, and for ``chain_done`` the step at which the ``cover_chain``
+task reaches it, which bounds the first step from above.
 
 .. list-table::
    :header-rows: 1
@@ -99,7 +209,7 @@ event is marked in the harness and is reached from reset in the step given.
      - 16
    * - ``chain_done``
      - A tracker chained behind another request to its line reaches ``TRK_EXEC``.
-     - not reached by 28
+     - 23
    * - ``granted_retry``
      - A request is resent with ``granted`` set, after its RetryAck and a CreditGrant.
      - 18
@@ -111,87 +221,178 @@ event is marked in the harness and is reached from reset in the step given.
      - The last CompData beat of an atomic reaches its requester.
      - 28
 
+The run of the ``cover`` task on the current harness reached ``chained``,
+``wb_crossing`` and ``granted_retry`` and was stopped before step 23 (see Results).
+The steps of ``snoop_done``, ``back_invalidation`` and ``atomic_done`` come from an
+earlier run of the task with the same agents and cover events, before the
+invariants were added, which reached them in 37 minutes. ``chain_done`` had not been
+reached by step 28 in that run, which was stopped after a further 47 minutes on step
+28, although ``cover_chain`` now reaches it at step 23. The cause of that difference
+was not found.
+
 The earliest snoop of the cover traces leaves at step 17 (``wb_crossing``). A snoop
 needs a line that an agent holds. The first CompData reaches an agent at step 12,
 after the SF walk of one row, the first credit, the registered REQ input, the
 pipeline and a memory read, and a request to that line executes only after the
 requester's CompAck. None of these latencies is set by the configuration package of
 the formal build, and the memory model already answers one cycle after the address,
-so this horizon could not be moved. The proof is taken past it instead. The harness
-carries no data payloads, and the memories are mapped to registers before the proof,
-because bitwuzla needs minutes to read a trace back from the array theory.
+so this horizon could not be moved. The harness
+carries no data payloads. Before the proof the memories are mapped to registers and
+the wide registers are split, so that the data bits that no property reads drop out of
+the model (4,805 of its 12,065 register bits remain in the ``deep`` task).
 
 Results
 -------
 
 The times are wall-clock times on a shared machine of eight cores under heavy load
-(a load average of about 30).
+(a load average of 20 to 25).
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Target
-     - Engine
      - Depth or length
      - Result
-   * - ``bmc`` task, all six properties
+     - Time
+   * - ``bmc`` task, the six properties and every invariant
      - ``make formal``
-     - smtbmc with bitwuzla
      - 18 cycles from reset
      - pass
+     - 9 min 58 s for the target
    * - Verilator run of the harness, concurrent assertions
      - ``make formal``
-     - random choices, seeds 1 and 2
-     - 200,000 cycles each
-     - pass, longest completion 113 cycles, longest wait for a grant 102 cycles
+     - 200,000 cycles each, seeds 1 and 2
+     - pass, longest completion 81 cycles, longest wait for a grant 92 cycles
+     - beside the ``bmc`` task
+   * - ``cover_chain`` task
+     - ``make formal-deep``
+     - 24 cycles
+     - pass, ``chained`` at step 16 and ``chain_done`` at step 23
+     - 6 min 9 s
    * - ``cover`` task, the seven events
      - ``make formal-deep``
-     - smtbmc with bitwuzla
-     - 30 cycles
-     - not run to completion
-   * - ``deep`` task, all six properties
+     - 29 cycles
+     - not finished, ``chained`` at step 16, ``wb_crossing`` at 17 and ``granted_retry`` at 18, then stopped in step 21
+     - stopped after 47 min
+   * - ``deep`` task, the six properties
      - ``make formal-deep``
-     - smtbmc with bitwuzla
-     - 30 cycles from reset
-     - not run to completion
+     - 29 cycles from reset
+     - not finished, steps 0 to 19 passed
+     - stopped after 25 min
+   * - ``prove`` task, k = 4
+     - ``make formal-prove``
+     - unbounded
+     - fail, induction step (``i_exec_pinned``)
+     - 3 min 36 s
 
-``make formal`` took 3 min 58 s and 7 min 42 s in two runs with two jobs. The proof
-task takes almost all of it, and the Verilator build and runs finish beside it. Each
-Verilator run issues about 43,000 requests, 8,700 snoops and 15,600 retries and
-reaches every cover event hundreds of times. It fails if an event is never reached.
-
-Inclusion, one active tracker per line and the absence of error reports are proved
-from reset to 18 cycles, which is past ``chained``, ``wb_crossing`` and
-``granted_retry`` but short of the other events. The ``deep`` task is meant to prove
-them to the depth of the cover task, and it has not been run to completion. In trial
-runs of the same model, smtbmc had not finished step 19 after 8 minutes on it, and
-``abc bmc3`` needed 4 minutes for the first 18 steps and almost 10 minutes for step
-19 alone, so a proof to step 30 was out of reach on this machine.
-
-The cover steps come from two runs of the cover task's model. The first, to depth 40
-without ``chained``, reached five events by step 28 in 37 minutes and had not reached
-``chain_done`` when it was stopped after a further 47 minutes on step 28. The
-second reached ``chained`` at step 16. A chained request can execute only after the
-request ahead of it completes and it has passed the pipeline again, so
-``chain_done`` lies well beyond step 16.
-
-Two unbounded proofs were tried and neither finished:
-
-* ``abc pdr`` on all six properties ran for 26 minutes and worked through ten passes
-  up to frame 13 without proving or refuting any of them.
-* k-induction (smtbmc with yices) on ``one_active`` and ``included`` alone, with k =
-  6, failed its induction step. The counterexample starts from a state that cannot be
-  reached from reset, in which a line reaches an agent that neither the SF nor a
-  tracker lists. Ruling such states out needs invariants that tie the SF, the
-  trackers, the snoop unit, the channels in flight and the agents together, and these
-  were not written.
+Inclusion, one active tracker per line, the absence of error reports and the
+fairness of the harness are proved from reset to 18 cycles with the invariants, and
+to 20 cycles (steps 0 to 19) without them. The depth at which the cover tasks reach every listed event is
+29 cycles (step 28), and the proof did not reach it. Step 19 took the solver 16
+minutes and step 20 more than 40, so a proof to step 28 needs many hours on this
+machine. The
+Verilator runs issue about 43,000 requests, 8,700 snoops and 15,700 retries each and
+reach every cover event hundreds of times, and a run fails if an event is never
+reached.
 
 The completion bound (256 cycles) and the grant bound (128 cycles) lie far beyond
-every proof depth, so a bounded proof cannot violate them, and they are checked only
-by the Verilator runs. The bounds are the harness's own figures for this build and
-these agents. The grant bound of the specification is larger, because it scales with
-the aging threshold of 64 cycles and the longest tracker hold time.
+every proof depth, so no bounded proof can violate them, and they are checked only by
+the Verilator runs. The grant bound of the specification for the other builds is
+larger, because it scales with the aging threshold of 64 cycles and the longest
+tracker hold time.
+
+Unbounded proofs
+----------------
+
+No unbounded proof has closed. The first attempt ran ``abc pdr`` on all six
+properties for 26 minutes, through ten passes up to frame 13, without a result, and
+k-induction of ``one_active`` and ``included`` with k = 6 and no invariants failed its
+induction step from a state in which a line reaches an agent that neither the SF nor
+a tracker lists.
+
+The second attempt is the ``prove`` task, k-induction with k = 4 of ``one_active``
+and the invariants above. Inclusion was left out after its first induction step
+failed on a line whose data was on its way to an agent while neither the SF nor a
+tracker listed the agent, which needs invariants over the SF, the data path and
+response queues and the agents' state. Each run took about two minutes. The table
+lists what each failed induction step started from and what answered it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Failed check
+     - Start state of the induction step
+     - Answered by
+   * - ``i_one_head_per_line``
+     - Several stages of P1 to P4 valid at once in the single set.
+     - ``a_pipe_same_set``, ``i_stage_phase``, ``i_pass_staged``
+   * - ``a_pipe_same_set``
+     - The SF walk names a set past the last one, so the interlock compares unequal
+       sets, and passes are in flight before the SF initialization ends.
+     - ``a_connect_set_range``, ``i_init_quiet``
+   * - ``i_one_head_per_line``
+     - Eviction and refusal flags on trackers in ``TRK_CHAIN`` and ``TRK_WAKE``, and
+       two chains on one line.
+     - ``i_evict_in_exec``, ``i_refused_in_exec``, one tail per line
+   * - ``i_one_successor``
+     - A new request's tracker in P3 already has a successor, and the P3 chain mask
+       names two trackers.
+     - ``i_new_no_successor``, ``i_hazard_one_tail_*``, ``i_no_refusal``
+   * - ``i_one_successor``
+     - Two chained trackers name each other, and the P3 chain mask names an idle
+       tracker.
+     - ``i_one_successor`` (mutual names), ``i_chain_has_head``,
+       ``i_hazard_tail_live_*``
+   * - ``i_one_successor``
+     - A walk pass in P3 carries a tracker and a chain mask.
+     - ``i_walk_untracked``, ``i_chain_at_p*``
+   * - ``i_chain_pred_other``
+     - The P3 chain mask and ``p3_pred_q`` name different trackers, and the mask names
+       a tracker with a successor.
+     - ``i_hazard_pred``, ``i_chain_tail_p*``
+   * - ``i_chain_pred_line``
+     - The line of a pass in P3 differs from the line of its tracker.
+     - ``i_stage_line``, ``i_chain_line``
+   * - ``i_init_quiet``
+     - The SF initialization walk has stopped without finishing.
+     - ``i_sf_array_init_*``
+   * - ``i_stage_phase``
+     - The re-entry offer register holds an offer of a tracker that no longer wants
+       to re-enter.
+     - ``i_reentry_held``, ``i_reentry_offer``
+   * - ``i_reentry_alone``
+     - A woken head re-enters with chained successors behind it, which is legal.
+     - ``i_reentry_alone`` narrowed to trackers outside ``TRK_CHAIN``
+   * - ``i_chain_has_head``
+     - A request chained behind an eviction tracker, which is legal.
+     - evictions count as chain heads
+   * - ``f_one_active``
+     - An eviction of a line whose executing tracker holds no pin on its way.
+     - ``i_read_current``, ``i_exec_pinned``
+   * - ``i_one_head_per_line``
+     - A new request in P2 counted as a second tail of its line, which is legal.
+     - tails exclude ``TRK_PASS``
+   * - ``i_no_second``
+     - A second request of one agent to a line whose tracker is still open, which the
+       hazard check refuses.
+     - not answered
+   * - ``i_chain_has_head``, ``i_chain_pred_other``
+     - A new request chained behind its own tracker, because the P3 chain mask named
+       it.
+     - ``i_chain_not_own``
+   * - ``i_exec_pinned``
+     - An executing tracker whose line is in the SF holds no pin on its way.
+     - not answered
+
+The two open failures lie at the edges of the pipeline. The first needs invariants
+that tie each open tracker to its requester's outstanding request and to the Comp and
+CompData messages in the response and data queues. The second needs invariants that
+tie the SF shadow to the SF banks, their write buffers and the ways chosen at P3.
+Neither set was written. The second attempt took about 55 minutes of wall-clock time
+in 20 runs of two to four minutes each. ``make formal-prove`` runs the task and fails
+on ``i_exec_pinned``.
 
 Coverage
 --------

@@ -98,8 +98,9 @@ All units of the requirements are built.
 | `make elab` | Yosys elaboration of the large, small and pnr builds: no latch, loop, undriven or multiply driven net |
 | `make regress` | the random tests of both builds (names starting with `random`, at the top and in the unit benches, and `long_reset`) on 20 seeds each from seed 101 (`REGRESS_SEEDS`, `REGRESS_FIRST`), with `JOBS` runs at a time, in build/regress; prints one line per failing seed with its first error and a summary (not part of CI) |
 | `make coverage` | merges the coverage data of the last full `make test` (running the test plan first if there is none for the current source), and reports the RTL's lines and branches per file against a goal of 90% and every cover point |
-| `make formal` | SymbiYosys bounded proofs on the formal build, and the same properties as concurrent assertions in a random Verilator run of the proof harness |
-| `make formal-deep` | the cover task of the proof harness and a 30-cycle bounded proof, which take too long for CI (not part of CI) |
+| `make formal` | SymbiYosys bounded proof of the properties and invariants to 18 cycles on the formal build, and the same checks as concurrent assertions in a random Verilator run of the proof harness |
+| `make formal-deep` | the cover tasks of the proof harness and the proof of the properties to 29 cycles, which take too long for CI (not part of CI) |
+| `make formal-prove` | k-induction of one active tracker per line with the invariants; it fails its induction step (not part of CI) |
 | `make mutants` | the mutation table in dv/mutants.tsv; each mutant is applied to a copy, built in the bench of its catching test with the flags of `make test` under ccache, and run against that test; the catching tests must have passed in a `make test` of the current source |
 | `make model` | the rumur protocol and pipeline models (not part of CI) |
 | `make synth` | OpenROAD flow synthesis of both builds on ASAP7 (`SYNTH_BUILDS=small` for one), then area, macros, SF bits per tracked line counted from the netlist's macros, and setup timing at 450 MHz (not part of CI) |
@@ -213,9 +214,14 @@ only by the agents of the response's own lane. M31 to M35 (control unit), M36 to
 unit's own files once its tests passed. 39 rows are
 killed by their named tests and run in CI (`make mutants MUTANTS_ARGS=--ci`), most of
 them in the small build. M07 and M45 are waived as equivalent with the reason in the
-table. `make formal` passes: the bounded proof to 18 cycles from reset, and the proof
-harness run in Verilator for two seeds (doc/verification.rst). `make formal-deep` (the
-cover task and a 30-cycle proof) has not been run to completion. `make model` passes
+table. `make formal` passes: the bounded proof of the properties and invariants to 18
+cycles from reset, and the proof harness run in Verilator for two seeds
+(doc/verification.rst). It took 9 min 58 s (4 min 30 s of CPU time) under a load
+average of about 24 once the invariants joined it, longer than the CI step time above,
+which was measured before them. Of `make formal-deep`, the chain cover task passes and
+reaches a chained request running at step 23, while the cover task and the proof to 29
+cycles were stopped unfinished, the proof after passing steps 0 to 19.
+`make formal-prove` fails its induction step. `make model` passes
 both models (results in doc/models.rst). `make lint` passes on the large, small, formal
 and pnr builds, and `make elab` on the large, small and pnr builds.
 
@@ -489,13 +495,15 @@ items for `make test`.
   (8 or 4, each held about 130 cycles by a read) to about 0.05 lines per cycle in the
   large build (0.022 in the small build), well under the 0.25 lines per cycle of its
   data bus.
-- The SymbiYosys proof reaches 18 cycles from reset (`make formal`). The cover task
-  reaches a snoop answered at step 23, a back-invalidation at 27 and an atomic at 28,
-  and a chained request running was not reached by step 28, so those cases are beyond
-  the proof. abc pdr did not finish in 26 minutes, and k-induction failed on an
-  unreachable state for want of invariants. The completion and grant bounds are
-  checked only by the Verilator runs of the proof harness, and the harness leaves the
-  I/O and APB ports idle (doc/verification.rst).
+- No unbounded proof has closed. k-induction of one active tracker per line with the
+  invariants (`make formal-prove`) fails its induction step on states that the
+  invariants do not yet exclude, such as an executing tracker without the pin of its
+  SF way, and inclusion has no induction invariants yet. The properties are proved to
+  18 cycles with the invariants (`make formal`) and to 20 cycles without them
+  (`make formal-deep`, stopped unfinished), short of the cover events at steps 23 to
+  28. The completion and grant bounds are checked only by the Verilator runs of the
+  proof harness, and the harness leaves the I/O and APB ports idle
+  (doc/verification.rst).
 - `rspo_held_credit` cannot fail on a slow stall of the other agents. The grant bound
   of the specification takes H from the run itself, and its rules hold only while every
   agent sinks its RSP_OUT and DAT_OUT traffic, so the specification gives no bound for
