@@ -278,8 +278,8 @@ The times are wall-clock times on a shared machine of eight cores under heavy lo
    * - ``deep`` task, the six properties
      - ``make formal-deep``
      - 29 cycles from reset
-     - not finished, steps 0 to 19 passed
-     - stopped after 25 min
+     - not finished, steps 0 to 19 passed, and step 20 in a run of its own
+     - 25 min, and 52 min for step 20
    * - ``prove`` task, k = 4
      - ``make formal-prove``
      - unbounded
@@ -288,9 +288,11 @@ The times are wall-clock times on a shared machine of eight cores under heavy lo
 
 Inclusion, one active tracker per line, the absence of error reports and the
 fairness of the harness are proved from reset to 18 cycles with the invariants, and
-to 20 cycles (steps 0 to 19) without them. The depth at which the cover tasks reach every listed event is
+to 21 cycles (steps 0 to 20) without them. Step 20 was checked alone on the model of
+the ``deep`` task (``yosys-smtbmc -t 20:21``), because the task itself had been
+stopped. The depth at which the cover tasks reach every listed event is
 29 cycles (step 28), and the proof did not reach it. Step 19 took the solver 16
-minutes and step 20 more than 40, so a proof to step 28 needs many hours on this
+minutes and step 20 took 52, so a proof to step 28 needs many hours on this
 machine. The
 Verilator runs issue about 43,000 requests, 8,700 snoops and 15,700 retries each and
 reach every cover event hundreds of times, and a run fails if an event is never

@@ -220,7 +220,8 @@ cycles from reset, and the proof harness run in Verilator for two seeds
 average of about 24 once the invariants joined it, longer than the CI step time above,
 which was measured before them. Of `make formal-deep`, the chain cover task passes and
 reaches a chained request running at step 23, while the cover task and the proof to 29
-cycles were stopped unfinished, the proof after passing steps 0 to 19.
+cycles were stopped unfinished, the proof after passing steps 0 to 19 (step 20 passed
+in a run of its own).
 `make formal-prove` fails its induction step. `make model` passes
 both models (results in doc/models.rst). `make lint` passes on the large, small, formal
 and pnr builds, and `make elab` on the large, small and pnr builds.
@@ -499,7 +500,7 @@ items for `make test`.
   invariants (`make formal-prove`) fails its induction step on states that the
   invariants do not yet exclude, such as an executing tracker without the pin of its
   SF way, and inclusion has no induction invariants yet. The properties are proved to
-  18 cycles with the invariants (`make formal`) and to 20 cycles without them
+  18 cycles with the invariants (`make formal`) and to 21 cycles without them
   (`make formal-deep`, stopped unfinished), short of the cover events at steps 23 to
   28. The completion and grant bounds are checked only by the Verilator runs of the
   proof harness, and the harness leaves the I/O and APB ports idle
