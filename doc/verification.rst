@@ -222,9 +222,9 @@ task reaches it, which bounds the first step from above.
      - 28
 
 The run of the ``cover`` task on the current harness reached ``chained``,
-``wb_crossing`` and ``granted_retry`` and was stopped before step 23 (see Results).
-The steps of ``snoop_done``, ``back_invalidation`` and ``atomic_done`` come from an
-earlier run of the task with the same agents and cover events, before the
+``wb_crossing``, ``granted_retry`` and ``snoop_done`` and was stopped in step 23 (see
+Results). The steps of ``back_invalidation`` and ``atomic_done`` come from an earlier
+run of the task with the same agents and cover events, before the
 invariants were added, which reached them in 37 minutes. ``chain_done`` had not been
 reached by step 28 in that run, which was stopped after a further 47 minutes on step
 28, although ``cover_chain`` now reaches it at step 23. The cause of that difference
@@ -273,7 +273,7 @@ The times are wall-clock times on a shared machine of eight cores under heavy lo
    * - ``cover`` task, the seven events
      - ``make formal-deep``
      - 29 cycles
-     - not finished, ``chained`` at step 16, ``wb_crossing`` at 17 and ``granted_retry`` at 18, then stopped in step 21
+     - not finished, ``chained`` at step 16, ``wb_crossing`` at 17 and ``granted_retry`` at 18 and ``snoop_done`` at 23, then stopped in step 23
      - stopped after 47 min
    * - ``deep`` task, the six properties
      - ``make formal-deep``
@@ -290,10 +290,9 @@ Inclusion, one active tracker per line, the absence of error reports and the
 fairness of the harness are proved from reset to 18 cycles with the invariants, and
 to 21 cycles (steps 0 to 20) without them. Step 20 was checked alone on the model of
 the ``deep`` task (``yosys-smtbmc -t 20:21``), because the task itself had been
-stopped. The depth at which the cover tasks reach every listed event is
-29 cycles (step 28), and the proof did not reach it. Step 19 took the solver 16
-minutes and step 20 took 52, so a proof to step 28 needs many hours on this
-machine. The
+stopped. The depth at which the cover tasks reach every listed event is 29 cycles
+(step 28), and the proof did not reach it. Step 19 took the solver 16 minutes and
+step 20 took 52, so a proof to step 28 needs many hours on this machine. The
 Verilator runs issue about 43,000 requests, 8,700 snoops and 15,700 retries each and
 reach every cover event hundreds of times, and a run fails if an event is never
 reached.
