@@ -273,7 +273,8 @@ The times are wall-clock times on a shared machine of eight cores under heavy lo
    * - ``cover`` task, the seven events
      - ``make formal-deep``
      - 29 cycles
-     - not finished, ``chained`` at step 16, ``wb_crossing`` at 17 and ``granted_retry`` at 18 and ``snoop_done`` at 23, then stopped in step 23
+     - not finished, ``chained`` at step 16, ``wb_crossing`` at 17,
+       ``granted_retry`` at 18 and ``snoop_done`` at 23, then stopped in step 23
      - stopped after 47 min
    * - ``deep`` task, the six properties
      - ``make formal-deep``
