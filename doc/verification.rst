@@ -222,8 +222,8 @@ task reaches it, which bounds the first step from above.
      - 28
 
 The run of the ``cover`` task on the current harness reached ``chained``,
-``wb_crossing``, ``granted_retry`` and ``snoop_done`` and was stopped in step 23 (see
-Results). The steps of ``back_invalidation`` and ``atomic_done`` come from an earlier
+``wb_crossing``, ``granted_retry``, ``snoop_done`` and ``chain_done`` and was stopped
+in step 23 (see Results). The steps of ``back_invalidation`` and ``atomic_done`` come from an earlier
 run of the task with the same agents and cover events, before the
 invariants were added, which reached them in 37 minutes. ``chain_done`` had not been
 reached by step 28 in that run, which was stopped after a further 47 minutes on step
@@ -274,7 +274,8 @@ The times are wall-clock times on a shared machine of eight cores under heavy lo
      - ``make formal-deep``
      - 29 cycles
      - not finished, ``chained`` at step 16, ``wb_crossing`` at 17,
-       ``granted_retry`` at 18 and ``snoop_done`` at 23, then stopped in step 23
+       ``granted_retry`` at 18, ``snoop_done`` and ``chain_done`` at 23, then stopped
+       in step 23
      - stopped after 47 min
    * - ``deep`` task, the six properties
      - ``make formal-deep``
