@@ -650,4 +650,66 @@ module nhn_trackers
   `NHN_ASSERT_NEVER(a_line_two_heads, line_two_heads)
 `endif
 
+  // invariants for the unbounded proofs
+`ifdef NHN_INVARIANTS
+  trk_mask_t head;
+  trk_mask_t chained;
+  trk_mask_t tail;
+  trk_mask_t successor;
+  trk_mask_t headless;
+  trk_mask_t anchor;
+  logic      two_heads;
+  logic      two_tails;
+  logic      shared_pred;
+
+  always_comb begin
+    for (int trk = 0; trk < NumTrackers; trk++) begin
+      head[trk] = busy[trk] && !evict[trk] && !refused[trk] &&
+          (phase[trk] inside {TRK_EXEC, TRK_WAKE, TRK_PARK, TRK_REPLAY});
+      chained[trk] = busy[trk] && (phase[trk] == TRK_CHAIN);
+      tail[trk] = busy[trk] && !has_succ[trk] && !refused[trk] && (phase[trk] != TRK_PASS);
+      // a chain hangs from a head, an eviction, or a tracker in its pass or free cycle
+      anchor[trk] = head[trk] || free_pulse[trk] ||
+          (busy[trk] && (phase[trk] inside {TRK_PASS, TRK_EXEC}));
+    end
+
+    successor   = '0;
+    headless    = chained;
+    two_heads   = 1'b0;
+    two_tails   = 1'b0;
+    shared_pred = 1'b0;
+    for (int trk = 0; trk < NumTrackers; trk++) begin
+      if (chained[trk]) begin
+        successor[pred[trk]] = 1'b1;
+      end
+      for (int other = 0; other < NumTrackers; other++) begin
+        if ((line[other] == line[trk]) && anchor[other]) begin
+          headless[trk] = 1'b0;
+        end
+        if ((other > trk) && (line[other] == line[trk])) begin
+          two_heads = two_heads || (head[trk] && head[other]);
+          two_tails = two_tails || (tail[trk] && tail[other]);
+        end
+        if ((other > trk) && chained[trk] && chained[other] &&
+            ((pred[trk] == pred[other]) ||
+             ((pred[trk] == trk_t'(other)) && (pred[other] == trk_t'(trk))))) begin
+          shared_pred = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_invariant
+    `NHN_INVARIANT(i_chain_pred_live, !chained[trk] || busy[pred[trk]] || free_pulse[pred[trk]])
+    `NHN_INVARIANT(i_chain_pred_line, !chained[trk] || (line[pred[trk]] == line[trk]))
+    `NHN_INVARIANT(i_chain_pred_other, !chained[trk] || (pred[trk] != trk_t'(trk)))
+    `NHN_INVARIANT(i_chain_pred_link, !chained[trk] || has_succ[pred[trk]])
+    `NHN_INVARIANT(i_chain_has_head, !headless[trk])
+    `NHN_INVARIANT(i_successor_exists, !(busy[trk] && has_succ[trk]) || successor[trk])
+  end
+
+  `NHN_INVARIANT(i_one_head_per_line, !two_heads && !two_tails)
+  `NHN_INVARIANT(i_one_successor, !shared_pred)
+`endif
+
 endmodule
