@@ -148,6 +148,7 @@ pnr:
 GLS_WORK := $(abspath $(BUILD_DIR))/gls
 GLS_NETLIST = $(PNR_WORK)/results/asap7/nhn_$(PNR_BUILD)/base/1_2_yosys.v
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+GLS_VERILATOR_CELLS = $(filter-out %/asap7sc7p5t_SEQ_RVT_TT_220101.v,$(GLS_CELLS)) dv/gls/asap7sc7p5t_seq.sv
 GLS_PACKAGES = +incdir+rtl/include rtl/cfg/$(PNR_BUILD)/nhn_cfg_pkg.sv \
   $(filter rtl/pkg/%,$(shell cat rtl/nhn_common.f))
 GLS_TEST ?= smoke
@@ -166,7 +167,7 @@ gls: gls-netlist
 	@rm -rf $(GLS_WORK)/obj
 	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
 	  --output-split 20000 -DNHN_GATE_LEVEL -Wno-SPECIFYIGN -j $(JOBS) \
-	  -Mdir $(GLS_WORK)/obj -o sim $(GLS_CELLS) dv/gls/fakeram7_2048x39.sv $(GLS_NETLIST) \
+	  -Mdir $(GLS_WORK)/obj -o sim $(GLS_VERILATOR_CELLS) dv/gls/fakeram7_2048x39.sv $(GLS_NETLIST) \
 	  $(GLS_PACKAGES) -f dv/tb/tb.f --top-module nhn_tb_top >$(GLS_WORK)/compile.log 2>&1 \
 	  || { echo "FAIL gls: build, see $(GLS_WORK)/compile.log"; exit 1; }
 	@$(GLS_WORK)/obj/sim +TEST=$(GLS_TEST) +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \

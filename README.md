@@ -450,38 +450,38 @@ routing with 1,815 violations and was stopped there too.
 ### Gate-level simulation
 
 `make gls` builds the top-level testbench against the flow's synthesized netlist of
-the whole pnr build (1_2_yosys.v), with the platform's ASAP7 standard-cell models and a
-behavioral model of fakeram7_2048x39 (dv/gls), and runs `smoke`. The platform's own
-model of the macro is not used, because it ORs written data into the word and reads X
-after an idle cycle. Compiled with `NHN_GATE_LEVEL`, the testbench reads its white-box
-views of the home (tracker occupancy, internal error reports) as idle, because the
-netlist keeps none of those names, so its error reports are seen only through the
-registers and `irq_o`. The cells are inlined and the C++ is compiled without
-optimisation. On the shared 8-core machine under load, the build took 42 minutes (19
-minutes of CPU time) and `smoke` ran in 2 minutes.
+the whole pnr build (1_2_yosys.v), with the platform's ASAP7 combinational cell models,
+behavioral models of the flops and of fakeram7_2048x39 (dv/gls), and runs `smoke`. The
+platform's own model of the macro is not used, because it ORs written data into the
+word and reads X after an idle cycle. Compiled with `NHN_GATE_LEVEL`, the testbench
+reads its white-box views of the home (tracker occupancy, internal error reports) as
+idle, because the netlist keeps none of those names, so its error reports are seen only
+through the registers and `irq_o`. The cells are inlined and the C++ is compiled without
+optimisation. On the shared 8-core machine under load, the build took 7 minutes and
+`smoke` ran in 1 second.
 
-`make gls-x` runs the same netlist in Icarus Verilog (dv/gls/nhn_gls_x_tb.sv). Every
-flop and macro word starts at X, every input is idle and known, and reset is held for
-10 cycles and then released for 3,000 cycles, which covers the SF initialization of
-2,048 cycles.
+The platform's flop models are not used in Verilator either. Their function is a
+primitive table, and Verilator 5.052 runs the table of DFFASRHQNx1 (the flop with
+asynchronous set and reset) so that, when set or reset is driven by a net rather than a
+constant, the flop takes the value that another flop loads on the same clock edge. With
+those models, `smoke` failed at its first ReadShared miss, which was granted I where E
+is expected, with seeds 1 and 2, with every flop starting at zero, and on the netlists
+of two RTL versions. The flops in dv/gls are the rising-edge flops of the library
+without scan (DFFHQNx1 to x3, DFFHQx4 and DFFASRHQNx1), written with nonblocking
+assignments. A netlist with any other sequential cell fails to build.
+
+`make gls-x` runs the same netlist in Icarus Verilog (dv/gls/nhn_gls_x_tb.sv), with
+the platform's own cell models. Every flop and macro word starts at X, every input is
+idle and known, and reset is held for 10 cycles and then released for 3,000 cycles,
+which covers the SF initialization of 2,048 cycles.
 From the second cycle of reset on, every valid, ready and credit output, `apb_pready_o`
 and `irq_o` are checked for X and Z on each cycle.
 
 | check | netlist | result |
 |---|---|---|
-| `make gls` (`smoke`, seed 1) | shipped RTL, 90,855 cells | fails |
+| `make gls` (`smoke`, seed 1) | shipped RTL, 90,855 cells | passes |
 | `make gls-x` | shipped RTL, 90,855 cells | passes |
 | `make gls-x` | RTL before the last merge | passes |
-
-`smoke` fails on the netlist and passes on the RTL of the pnr build with the same seed.
-The first ReadShared of agent 0, a filter miss, is answered with a grant of I where E
-is expected (cycle 2,118). A ReadShared of the same line by agent 1 is then granted E
-where S is expected, and agent 0 is left in I. The netlist of the RTL before the last
-merge fails in the same way. The RTL passes `smoke` with `NHN_GATE_LEVEL` defined as
-well, so the idle white-box views are not the cause. The shipped netlist fails in the
-same way with seed 2 and with every flop starting at zero, so the initial state is not
-the cause either. Whether the netlist or the Verilator model of the cells is at fault
-has not been found.
 
 With reset never asserted, the `make gls-x` bench reports X on every agent valid and
 credit output, so that check can fail.
@@ -496,8 +496,6 @@ unit is built. These are missing:
   been timed in it (see Synthesis and timing).
 - `make pnr` passes for three of the ten units. Three more were stopped before their
   layout finished, and four have not been laid out (see Layout).
-- `smoke` fails on the synthesized netlist of the pnr build (`make gls`), so the
-  netlist and the RTL differ in a way that has not been explained.
 - The known issues hold two unbounded waits: a tracker that waits for one SNP port
   while lower-numbered trackers keep storing snoops for that agent, and I/O requests of
   two reserved classes that can lose every freed tracker to granted agent resends.
@@ -570,9 +568,6 @@ items for `make test`.
   nhn_io_port have not been laid out, so routing, router DRC and post-route timing are
   unknown for them. The pnr build has 90,855 cells, so the units are laid out one at a
   time and a path between units is timed only against the port budgets.
-- `smoke` fails on the synthesized netlist of the pnr build (`make gls`) and passes on
-  its RTL. The first ReadShared miss of agent 0 is granted I instead of E. The cause
-  has not been found.
 - At the fast corner (BC), OpenSTA reports that the timing arcs of the XOR and XNOR
   cells of the platform's FF library are not found in the SS library cells (STA-1111),
   so the fast-corner delays of those cells are in doubt.
