@@ -442,10 +442,9 @@ Results
 ~~~~~~~
 
 The figures below are those of ``make coverage`` in a ``.ci/run`` on a fresh clone. They
-merge the data of 293 of the 299 tests of the plan, unit benches included. The six
-tests that fail as listed known issues (``second_req_variants`` and
-``retry_drain_reserve`` in both builds, ``agent_bound_io_waiting`` in the small build
-and ``random_io_bp`` seed 8 in the large build) leave no data. The benches are built with
+merge the data of 310 of the 313 tests of the plan, unit benches included. The three
+tests that fail as listed known issues (``retry_drain_reserve`` in both builds and
+``agent_bound_io_waiting`` in the small build) leave no data. The benches are built with
 ``--output-split-cfuncs 1000`` and ``OPT_SLOW=-O0``, because without them the coverage
 registration function of the large testbench alone did not compile within 90 minutes.
 Exclusions and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 points).
@@ -459,13 +458,13 @@ Exclusions and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 po
      - Figure
      - Goal
    * - Lines
-     - 2375
-     - 2375
+     - 2445
+     - 2445
      - 100.0%
      - 90%
    * - Branches
-     - 1982
-     - 1982
+     - 2013
+     - 2013
      - 100.0%
      - 90%
 

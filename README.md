@@ -142,19 +142,26 @@ the size of build/, and a step that fails on a full disk says so.
 
 The step times below were measured with
 `env -i PATH=$PATH HOME=$(mktemp -d) CI=true bash .ci/run` on a fresh clone, with four
-jobs on an 8-core machine running a synthesis and three layout jobs beside it. The run
-passed in about 1,330 s, and build/ peaked at about 1.46 GB.
+jobs on an 8-core machine running a large synthesis, two layout jobs, a gate-level build
+and `make regress` beside it (a load average of about 13). The run passed in 2,429 s,
+and build/ peaked at about 1.40 GB.
 
 | step | wall-clock | CPU |
 |---|---|---|
-| lint | 31 s | 47 s |
-| elab | 43 s | 54 s |
-| test (299 tests, 293 pass, 6 fail as listed known issues) | 528 s | 2,288 s |
-| coverage | 17 s | 17 s |
-| mutants (39 CI rows, all killed) | 583 s | 2,052 s |
-| formal | 123 s | 209 s |
+| lint | 76 s | 71 s |
+| elab | 63 s | 62 s |
+| test (313 tests, 310 pass, 3 fail as listed known issues) | 1,012 s | 3,196 s |
+| coverage (100% of 2,445 lines and 2,013 branches, 11 of 11 cover points) | 21 s | 17 s |
+| mutants (39 CI rows, all killed) | 1,069 s | 2,326 s |
+| formal | 188 s | 245 s |
 
-On two idle cores the CPU time alone would come to about 40 minutes, past the
+The run took 40 minutes under that load, past the half-hour aim. The test step's CPU time
+rose from 2,288 s to 3,196 s against the previous run, which had four layout and synthesis
+jobs beside it. How much of that comes from the load and how much from the proof
+invariants, which compare every pair of trackers each cycle in the large build's
+simulations, was not measured.
+
+On two idle cores the CPU time alone would come to about 50 minutes, past the
 half-hour aim. Most mutants take 10 s to 70 s, but M21, M23 and M27 take about 440 s
 each, almost all of it C++ compilation, because their faults change most of the
 generated C++ of their bench and miss in ccache. Why these faults change so many of
@@ -227,10 +234,14 @@ both models (results in doc/models.rst). `make lint` passes on the large, small,
 and pnr builds, and `make elab` on the large, small and pnr builds.
 
 `make regress JOBS=3` runs every random test of both builds, 640 runs for 20 seeds. On
-the design as of this paragraph it was run three times, on the testbench as it stood at
-each run. The wall times are those of the shared machine, with the benches served from
-the compiler cache except in the first run, where building the large testbench took
-about 14 minutes of its time.
+the shipped design and testbench it passed every run (640 of 640, seeds 101 to 120, 38 min
+47 s on the shared machine while a synthesis, two layout jobs and CI ran beside it).
+
+Before the ingress timing changes, the oldest-first snoop pick and the proof invariants
+were merged, it was run three times, on the testbench as it stood at each run. The wall
+times are those of the shared machine, with the benches served from the compiler cache
+except in the first run, where building the large testbench took about 14 minutes of its
+time.
 
 | seeds | testbench | large | small | wall time |
 |---|---|---|---|---|
@@ -252,7 +263,7 @@ Every failure came from the testbench, and none from the design.
 The last fix was checked on the CI list and on seeds 101 to 140 of the I/O random tests,
 with no new failure: `random_io`, `random_io_bp`, `random_io_reset`, `random_io_err` and
 `random_mix` in the small build (200 of 200 passed) and the first four in the large build
-(160 of 160). A whole `make regress` with it has not been run. Each seed that found a
+(160 of 160), and then by the whole run on the shipped design above. Each seed that found a
 fault joined the CI list (`sf_pipe/random` 117, `random_io` 110 and 129,
 `random_mix` 120 and 122, and small `random_io_bp` 118).
 
@@ -284,31 +295,36 @@ synthesis statistics, and the target fails if they are missing. On a loaded 8-co
 machine the large build took about 100 minutes to synthesize and 25 minutes to time,
 the small build about 30 minutes in all.
 
-The large column below is the design as it stood before this release's pipelining and
-area changes: the registered tracker allocation, the one-cycle reservation drop, the R
-beat register, the shared stored-snoop pick and the predecessor pin copy. The middle
-column is the large build with those changes merged, before the registered pick
-requests, the decoded round-robin mask and the Evict reserve rule were added. Its 237
-failing endpoints are all in the ingress: the grant offer registers of
-nhn_ingress_grant (-196 ps, from a tracker's state), the class arbiter masks (-143 ps,
-from a CreditGrant queue register of nhn_rsp_out through the grant choice) and the
-request registers (-84 ps). The tracker entries, the R path and the snoop unit meet
-timing in it. The small column is the shipped design.
+The first column below is the large build as it stood before this release's pipelining
+and area changes. The second is the large build with those changes and the decoded
+round-robin mask, before the ingress margins were rebuilt as carry-save sums, the
+round-robin arbiter was built from prefix ORs, the RetryAck choice was registered and
+the CreditGrant push was decoded ahead of its register, and before the oldest-first
+stored-snoop pick. Its 216 failing endpoints were all in the ingress: the grant offer
+registers of nhn_ingress_grant (-174 ps, from a tracker's state), the class arbiter
+masks (-76 ps, from a CreditGrant queue register of nhn_rsp_out through the grant
+choice) and the request registers (-72 ps). The last two columns are the shipped design.
 
-| figure (`make synth`) | large, before the changes | large, merged changes | small, shipped | requirement |
-|---|---|---|---|---|
-| standard cells | 821,511 | 643,470 | 203,640 | |
-| standard-cell area | 97,285 um^2 | 80,304 um^2 | 26,657 um^2 | |
-| macros | 64 fakeram7_2048x39, 6 fakeregfile_32x46 | as before | 8 fakeram7_2048x39 | |
-| macro area | 217,380 um^2 | 217,380 um^2 | 27,096 um^2 | |
-| SF bits per tracked line (netlist macros) | 39.00 | 39.00 | 39.00 | at most 40 |
-| buffers added on high-fanout nets | 73,835 | 52,570 | 15,606 | |
-| worst slack at 2,222 ps | -871 ps | -196 ps | +424 ps (no failing endpoint) | 0 or more |
-| total negative slack | -94,312 ps | -17,923 ps | 0 | 0 |
-| failing endpoints | 2,018 | 237 | 0 | 0 |
+| figure (`make synth`) | large, before the changes | large, before the ingress paths were shortened | large, shipped | small, shipped | requirement |
+|---|---|---|---|---|---|
+| standard cells | 821,511 | 643,829 | 646,961 | 202,562 | |
+| standard-cell area | 97,285 um^2 | 80,333 um^2 | 81,270 um^2 | 26,678 um^2 | |
+| macros | 64 fakeram7_2048x39, 6 fakeregfile_32x46 | as before | as before | 8 fakeram7_2048x39 | |
+| macro area | 217,380 um^2 | 217,380 um^2 | 217,380 um^2 | 27,096 um^2 | |
+| SF bits per tracked line (netlist macros) | 39.00 | 39.00 | 39.00 | 39.00 | at most 40 |
+| buffers added on high-fanout nets | 73,835 | 53,308 | 52,362 | 16,689 | |
+| worst slack at 2,222 ps | -871 ps | -174 ps | -172 ps | +244 ps (no failing endpoint) | 0 or more |
+| total negative slack | -94,312 ps | -13,135 ps | -2,105 ps | 0 | 0 |
+| failing endpoints | 2,018 | 216 | 28 | 0 | 0 |
 
-The small build meets setup before placement. Its worst paths run from a tracker's
-state into the grant registers of nhn_ingress_grant, with 424 ps to spare.
+The shipped large build fails setup at 28 endpoints, all of them grant offer and grant
+registers of nhn_ingress_grant (`base_offer_q`, `base_grant_q`). The worst path (-172 ps,
+58 cells) starts at a tracker entry's phase register and runs through the tracker counts
+into the margin sums. The class arbiter masks and the request registers of the ingress,
+which failed before, now meet timing, and so does every other unit, the oldest-first
+snoop pick included. The small build meets setup before placement, with 244 ps to spare
+on its worst path, from the ingress request valid register through the grant choice into
+a class arbiter mask.
 
 The small build's logic was 210,026 cells and 27,231 um^2 before these changes (`make
 synth`), when 13 endpoints failed by up to -145 ps. The large build's failing endpoints
@@ -326,28 +342,25 @@ snoop unit and the SF array.
 
 Per unit, from the same runs (`make synth`):
 
-| unit | large, before the changes | large, merged changes | small, shipped |
+| unit | large, before the changes | large, shipped | small, shipped |
 |---|---|---|---|
-| u_trackers | 216,095 cells, 21,760 um^2 | 174,961 cells, 18,312 um^2 | 35,610 cells, 3,812 um^2 |
-| u_snoop | 193,978 cells, 20,935 um^2 | 49,284 cells, 6,696 um^2 | 8,418 cells, 1,147 um^2 |
-| u_data_path | 166,419 cells, 22,624 um^2 | 173,673 cells, 23,297 um^2 | 67,654 cells, 9,404 um^2 |
-| u_io_port | 69,881 cells, 8,686 um^2 | 69,925 cells, 8,658 um^2 | 42,201 cells, 5,556 um^2 |
-| u_req_pipe | 58,729 cells, 8,131 um^2 | 58,736 cells, 8,119 um^2 | 12,803 cells, 1,848 um^2 |
-| u_mem_port | 52,064 cells, 6,701 um^2 | 52,015 cells, 6,686 um^2 | 16,873 cells, 2,152 um^2 |
-| u_ingress | 34,194 cells, 4,493 um^2 | 34,307 cells, 4,562 um^2 | 11,761 cells, 1,586 um^2 |
-| u_rsp_out | 17,901 cells, 2,540 um^2 | 18,144 cells, 2,548 um^2 | 4,198 cells, 610 um^2 |
-| u_rsp_in | 6,521 cells, 904 um^2 | 6,687 cells, 913 um^2 | 1,420 cells, 198 um^2 |
-| u_ctrl | 5,483 cells, 713 um^2 | 5,492 cells, 714 um^2 | 2,411 cells, 333 um^2 |
-| sum of the units | 821,265 cells, 97,487 um^2 | 643,224 cells, 80,506 um^2 | 203,349 cells, 26,645 um^2 |
+| u_trackers | 216,095 cells, 21,760 um^2 | 171,337 cells, 17,944 um^2 | 34,718 cells, 3,818 um^2 |
+| u_snoop | 193,978 cells, 20,935 um^2 | 57,945 cells, 8,133 um^2 | 8,849 cells, 1,226 um^2 |
+| u_data_path | 166,419 cells, 22,624 um^2 | 173,448 cells, 23,293 um^2 | 67,692 cells, 9,424 um^2 |
+| u_io_port | 69,881 cells, 8,686 um^2 | 70,127 cells, 8,684 um^2 | 42,750 cells, 5,577 um^2 |
+| u_req_pipe | 58,729 cells, 8,131 um^2 | 58,795 cells, 8,126 um^2 | 12,796 cells, 1,848 um^2 |
+| u_mem_port | 52,064 cells, 6,701 um^2 | 51,440 cells, 6,625 um^2 | 16,339 cells, 2,105 um^2 |
+| u_ingress | 34,194 cells, 4,493 um^2 | 33,384 cells, 4,498 um^2 | 11,064 cells, 1,537 um^2 |
+| u_rsp_out | 17,901 cells, 2,540 um^2 | 18,083 cells, 2,539 um^2 | 4,233 cells, 600 um^2 |
+| u_rsp_in | 6,521 cells, 904 um^2 | 6,662 cells, 911 um^2 | 1,419 cells, 200 um^2 |
+| u_ctrl | 5,483 cells, 713 um^2 | 5,494 cells, 720 um^2 | 2,411 cells, 333 um^2 |
+| sum of the units | 821,265 cells, 97,487 um^2 | 646,715 cells, 81,472 um^2 | 202,271 cells, 26,666 um^2 |
 
-The middle column is a synthesis of the large build with the registered allocation,
-the predecessor pin copy, the one-cycle reservation drop, the R beat register and the
-shared stored-snoop pick merged, before the registered pick requests, the decoded
-round-robin mask and the Evict reserve rule were added. Its units sum to 22% fewer
-cells and 17% less area than before, most of it in the snoop unit (a quarter of its
-former cells) and the trackers. The per-unit figures are summed from the synthesis statistics, without the macros, the
-few cells at the top level and the buffers of the timing run, so their sums differ
-slightly from the totals of the first table.
+The shipped large build's units sum to 21% fewer cells and 16% less area than before the
+changes, most of it in the snoop unit and the trackers. The per-unit figures are summed
+from the synthesis statistics, without the macros, the few cells at the top level and the
+buffers of the timing run, so their sums differ slightly from the totals of the first
+table.
 
 The shipped snoop unit picks the oldest stored snoop rather than round robin over the
 trackers. A flow synthesis of nhn_snoop alone in the large build (`NHN_UNIT=nhn_snoop`,
@@ -449,8 +462,12 @@ higher utilization, is the next step for it.
 | worst hold slack | 1.7 ps | 10.0 ps | 0.0 ps |
 | detailed routing when stopped | 80% of the first pass, 901 violations, 52 minutes | 30% of the first pass, 496 violations | not started |
 
-nhn_snoop, nhn_ingress, nhn_mem_port and nhn_io_port have not been laid out, so
-no layout figure exists for them. An earlier attempt at nhn_req_pipe, with a 2 um
+nhn_snoop, with the oldest-first pick of the shipped RTL, was laid out to the end and
+passes (`make pnr PNR_UNITS=nhn_snoop`): 2,633 standard cells, 345.4 um^2 of cells, a
+die of 902.8 um^2 at 44.4% utilization, 2,990 nets routed with none unrouted and no
+router DRC violation, worst setup slack 657.9 ps (WC) and 786.3 ps (BC), and worst hold
+slack 10.4 ps (WC) and 40.0 ps (BC). nhn_ingress, nhn_mem_port and nhn_io_port have
+no layout figure. An earlier attempt at nhn_req_pipe, with a 2 um
 macro halo on the RTL before this release's changes, ended its first pass of detailed
 routing with 1,815 violations and was stopped there too.
 
@@ -464,8 +481,8 @@ word and reads X after an idle cycle. Compiled with `NHN_GATE_LEVEL`, the testbe
 reads its white-box views of the home (tracker occupancy, internal error reports) as
 idle, because the netlist keeps none of those names, so its error reports are seen only
 through the registers and `irq_o`. The cells are inlined and the C++ is compiled without
-optimisation. On the shared 8-core machine under load, the build took 7 minutes and
-`smoke` ran in 1 second.
+optimisation. On the shared 8-core machine under load, the build took 5 to 7 minutes and
+`smoke` ran in about 1 second.
 
 The platform's flop models are not used in Verilator either. Their function is a
 primitive table, and Verilator 5.052 runs the table of DFFASRHQNx1 (the flop with
@@ -486,9 +503,10 @@ and `irq_o` are checked for X and Z on each cycle.
 
 | check | netlist | result |
 |---|---|---|
-| `make gls` (`smoke`, seed 1) | shipped RTL, 90,855 cells | passes |
-| `make gls-x` | shipped RTL, 90,855 cells | passes |
-| `make gls-x` | RTL before the last merge | passes |
+| `make gls` (`smoke`, seed 1) | shipped RTL, 90,064 cells | passes |
+| `make gls` (`smoke`, seed 1) with the platform's flop models | shipped RTL, 90,064 cells | fails, the first ReadShared miss granted I |
+| `make gls` (`smoke`, seeds 1 to 3) | RTL before the ingress timing changes and the oldest-first snoop pick, 90,855 cells | passes |
+| `make gls-x` | the same netlist | passes |
 
 With reset never asserted, the `make gls-x` bench reports X on every agent valid and
 credit output, so that check can fail.
@@ -497,32 +515,31 @@ credit output, so that check can fail.
 
 Release 1.0 is declared only when every unit is built, both builds meet timing in `make
 synth`, `make pnr` passes, and the known issues hold no data corruption or hang. Every
-unit is built. These are missing:
+unit is built, and the small build meets timing. These are missing:
 
-- The large build fails setup by -196 ps in `make synth`, and the shipped RTL has not
-  been timed in it (see Synthesis and timing).
-- `make pnr` passes for three of the ten units. Three more were stopped before their
-  layout finished, and four have not been laid out (see Layout).
-- The known issues hold two unbounded waits: a tracker that waits for one SNP port
-  while lower-numbered trackers keep storing snoops for that agent, and I/O requests of
-  two reserved classes that can lose every freed tracker to granted agent resends.
+- The large build fails setup by -172 ps at 28 endpoints in `make synth`, all in the
+  grant registers of nhn_ingress_grant (see Synthesis and timing).
+- `make pnr` passes for four of the ten units. nhn_req_pipe did not finish routing in
+  two attempts, two more units were stopped before their layout finished, and three
+  have not been laid out (see Layout).
+- The known issues hold one unbounded wait: I/O requests of two reserved classes that
+  can lose every freed tracker to granted agent resends.
 
 ## Known issues
 
 Each line names what fails or is missing and why. dv/known_issues.txt lists the same
 items for `make test`.
 
-- Setup timing at 450 MHz fails in the large build by -196 ps at 237 endpoints, all in
-  the ingress (`make synth` of the merged changes, before the last three, see Synthesis
-  and timing). The worst paths run from a tracker's state into the grant offer
-  registers and from a CreditGrant queue register through the grant choice into the
-  class arbiter masks. Before this release's changes it failed by -871 ps at 2,018
-  endpoints. The shipped RTL, whose round-robin mask is decoded from the grant index,
-  has not been timed in the large build.
-- The stored snoop pick of the snoop unit now works from registered requests and takes
-  the oldest waiting tracker. A flow synthesis of nhn_snoop alone in the large build
-  meets 2.22 ns before placement, with 1,332 ps to spare on its worst register-to-register
-  path, but the whole design has not been timed by `make synth` with it.
+- Setup timing at 450 MHz fails in the large build by -172 ps, with a total of
+  -2,105 ps at 28 endpoints (`make synth` of the shipped RTL, see Synthesis and
+  timing). Every failing endpoint is a grant offer or grant register of
+  nhn_ingress_grant, reached from a tracker entry's phase register through the tracker
+  counts and the margin sums. The best figure of the two rounds of timing work is this
+  one. Registering the tracker counts ahead of the margins was tried and dropped,
+  because the grant decision a cycle later left small `random_io_bp` seed 8 short of
+  the burst floor that the test then had. That floor has since been found to have no
+  basis in the specification and removed, and the change has not been tried again.
+  The small build meets timing.
 - `agent_bound_io_waiting` fails in the small build: five class 0 CreditGrants go to
   other agents while one agent is owed a class 0 grant, where the specification allows
   N - 1 = 3. It passes in the large build, and the cause has not been found.
@@ -571,12 +588,15 @@ items for `make test`.
   leaves the result of each possible, and its memory write is then not compared with a
   single result. This happens only where an I/O write to the line is not yet known to be
   done.
-- `make pnr` passes for nhn_ctrl, nhn_rsp_in and nhn_rsp_out only. nhn_req_pipe,
-  nhn_trackers and nhn_data_path met timing at the last stage they reached but were
-  stopped in detailed routing or before it, and nhn_snoop, nhn_ingress, nhn_mem_port and
-  nhn_io_port have not been laid out, so routing, router DRC and post-route timing are
-  unknown for them. The pnr build has 90,855 cells, so the units are laid out one at a
-  time and a path between units is timed only against the port budgets.
+- `make pnr` passes for nhn_ctrl, nhn_rsp_in, nhn_rsp_out and nhn_snoop only.
+  nhn_req_pipe failed to finish detailed routing in two attempts (1,815 violations
+  after the first pass with a 2 um macro halo, and 901 violations at 80% of the first
+  pass with a 10 um halo, when it was stopped with the router at 9.4 GB). nhn_trackers
+  and nhn_data_path met timing at the last stage they reached but were stopped in
+  detailed routing or before it, and nhn_ingress, nhn_mem_port and nhn_io_port have no
+  layout figure, so routing, router DRC and post-route timing are unknown for them. The
+  pnr build has about 90,000 cells, so the units are laid out one at a time and a path
+  between units is timed only against the port budgets.
 - At the fast corner (BC), OpenSTA reports that the timing arcs of the XOR and XNOR
   cells of the platform's FF library are not found in the SS library cells (STA-1111),
   so the fast-corner delays of those cells are in doubt.
