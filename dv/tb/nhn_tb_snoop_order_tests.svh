@@ -56,12 +56,6 @@
       return '0;
     endfunction
 
-    function longint unsigned arrival_cycle(int a, line_t line);
-      foreach (env.agents[a].snp_log[k])
-        if (env.agents[a].snp_log[k].flit.line == line) return env.agents[a].snp_log[k].cycle;
-      return 0;
-    endfunction
-
     // Trackers 0 to 6 keep storing snoops for agent 2 while tracker 7 waits for it. Each time
     // port 2 frees, a stored snoop for agent 3 from a higher tracker has just been picked.
     task test_snp_port_store_order();
@@ -126,12 +120,12 @@
 
       // the scenario: every refill stored while the snoop waited used a lower tracker
       foreach (slow_stored[k]) begin
-        if (k >= 2 && stored_by_line[slow_stored[k]].send_cycle < arrival_cycle(slow, waiting) &&
+        if (k >= 2 && stored_by_line[slow_stored[k]].send_cycle < first_snoop(slow, waiting, 0) &&
             arrival_trk(slow, slow_stored[k]) >= arrival_trk(slow, waiting))
           fail($sformatf("setup: refill %0d for agent %0d took tracker %0d, not below tracker %0d",
                          k, slow, arrival_trk(slow, slow_stored[k]), arrival_trk(slow, waiting)));
       end
-      if (stored_by_line[slow_stored[2]].send_cycle > arrival_cycle(slow, waiting))
+      if (stored_by_line[slow_stored[2]].send_cycle > first_snoop(slow, waiting, 0))
         fail($sformatf("setup: no refill for agent %0d was stored while tracker %0d waited", slow,
                        arrival_trk(slow, waiting)));
 
