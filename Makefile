@@ -20,12 +20,14 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 # The benches of make test are also the coverage builds and the mutants' builds. Their C++
 # is split into small files and compiled under ccache, so that a mutant recompiles only the
-# files its fault changes. DFG is off because its temporaries are members of the model class,
-# numbered across the whole design, so a small fault renamed them in the class header that
-# every file includes, and no file was served from the cache.
-TEST_SIM_FLAGS := $(VERILATOR_SIM_FLAGS) -fno-dfg --output-groups 0 --output-split 5000 --output-split-cfuncs 1000 \
-	--coverage-line --coverage-user $(if $(shell command -v ccache),-MAKEFLAGS OBJCACHE=ccache)
-TEST_EXTRA_FILES := dv/cover/coverage.vlt $(wildcard dv/cover/*.sv)
+# files its fault changes. Every file includes the header of the model class, so a fault must
+# leave that class as it was. DFG and expression lifting are off because their temporaries are
+# class members whose names and places shift with any change in the design, and
+# dv/tb/bench.vlt keeps registers that nothing reads.
+TEST_SIM_FLAGS := $(VERILATOR_SIM_FLAGS) -fno-dfg -fno-lift-expr --output-groups 0 --output-split 5000 \
+	--output-split-cfuncs 1000 --coverage-line --coverage-user \
+	$(if $(shell command -v ccache),-MAKEFLAGS OBJCACHE=ccache)
+TEST_EXTRA_FILES := dv/tb/bench.vlt dv/cover/coverage.vlt $(wildcard dv/cover/*.sv)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 export CCACHE_MAXSIZE ?= 1G
 export CCACHE_BASEDIR ?= $(CURDIR)
