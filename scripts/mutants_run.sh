@@ -30,9 +30,11 @@ tests=$BUILD_DIR/test
 rm -rf "$work"
 mkdir -p "$work"
 
-# Each mutant is built with the test step's flags, several mutants at a time with one
-# compile job each, so ccache serves every C++ file that the fault leaves unchanged.
-SIM_FLAGS="$VERILATOR_SIM_FLAGS -j 1"
+# Each mutant is built with the test step's flags, several mutants at a time, so ccache
+# serves every C++ file that the fault leaves unchanged. Each build may still run JOBS
+# compile jobs, because a fault that changes the model class (a new combinational loop adds
+# scheduler triggers) compiles the whole bench, while the other mutants need few cores.
+SIM_FLAGS="$VERILATOR_SIM_FLAGS -j $JOBS"
 if ! grep -q 'OBJCACHE=ccache' <<<"$SIM_FLAGS"; then
   echo "note: the benches are not built under ccache, so every mutant compiles its whole bench"
 fi
