@@ -145,10 +145,25 @@ without Verilator's DFG optimization (`-fno-dfg`), whose temporaries are class m
 numbered across the whole design. With DFG, the fault of M21 in nhn_req_pipe renamed or
 moved 279 lines of the class header of the small top-level bench, so all 164 of its C++
 files missed, although only 43 of them had changed. Without DFG the same fault leaves the
-header as it was and changes 2 of 191 files. M23 and M27 still change the class itself
-and compile the whole bench. M27 leaves `err_q` of nhn_rsp_in without a reader, so
-Verilator drops the register, and M23 makes the snoop ports read `issue_d`, which adds
-two trigger variables to the scheduler.
+header as it was and changes 2 of 191 files.
+
+Two more measures keep the class as it was for nearly every fault. Expression lifting is
+off (`-fno-lift-expr`), because the temporaries that it adds for `&&`, `||` and function
+calls settle in different tracker entries after an unrelated change. dv/tb/bench.vlt
+declares every `_q` register `public_flat_rd`, so Verilator keeps a register that nothing
+reads. The draw's `_q` to `_d` operator leaves a register with a single reader unread,
+which is how M27 dropped `err_q` of nhn_rsp_in from the class. The 23 CI rows of the
+small top-level bench were verilated (not compiled) with these flags on the RTL of commit
+913ac3b, and 22 of them leave the class header unchanged. M27 changes 20 of the 232
+generated files.
+
+M23 still changes the class. Its fault makes the snoop ports read `issue_d`, which closes
+a combinational loop through `load`, and Verilator adds two trigger variables to the
+scheduler for the loop. Hierarchical Verilation of nhn_snoop would keep that change inside
+its own block, but Verilator 5.052 refuses it (`--lib-create` with `--timing` and delays)
+for a bench that contains delays. Each mutant's build therefore runs as many compile jobs
+as the step has (`JOBS`), so that a mutant that compiles its whole bench takes the cores
+that the others leave idle.
 
 Disk use is bounded as follows. The test step keeps only the binary of each bench,
 ccache lives in build/ccache and is limited to 1 GB (`CCACHE_MAXSIZE`), and a mutant's
@@ -180,9 +195,36 @@ mutants, while M23 and M27, which compile their whole bench, took 493 s and 511 
 The mutant builds were then repeated as the mutants step runs them, from a copy of the
 ccache of a CI run of the current sources, in the same environment and at a load average
 of about 38. M21 now takes 84 s of wall-clock time and 26 s of CPU time, with 189 of its
-191 C++ files served from the cache, against about 440 s before. M27, built the same way,
-missed in each of the first 12 C++ files of its bench and was stopped there, and the class
-header of M23 differs in 38 lines, so both still compile their whole bench.
+191 C++ files served from the cache, against about 440 s before.
+
+M23 and M27 were timed on the RTL of commit 913ac3b with
+`make mutants BUILD_DIR=build-mutants JOBS=2 MUTANTS_ARGS="M23 M27"`, each time after a
+`make test` with `MATCH='^small (all_pinned|err_rsp_no_credit|random|connect_many|random_io|tput_full_seq_c1)$'`,
+which builds the small top-level bench and runs the two catching tests and six others. Two
+layouts and a synthesis ran beside them. With the earlier flags, which had expression
+lifting on, no public registers and one compile job per mutant, M23 and M27 each compiled
+their whole bench. With the current flags 198 of the 422 compilations of the two builds were
+served from the cache, and M27 finished first, so M23 compiled with two jobs for most of
+its build. Both mutants were killed each time.
+
+| measure | earlier flags | current flags |
+|---|---|---|
+| load average during the mutants step | 25 to 32 | 31 to 33 |
+| M23 (`small all_pinned 1`) | 938 s | 529 s |
+| M27 (`small err_rsp_no_credit 1`) | 937 s | 111 s |
+| mutants step, wall-clock | 940 s | 530 s |
+| mutants step, CPU | 1,088 s | 615 s |
+| cold build of the small top-level bench, CPU, side by side at a load average of 28 to 34 | 542 s | 571 s |
+| the eight tests, four runs each, CPU, side by side at a load average of 30 to 34 | 48.1 s | 48.4 s |
+
+The `make test` runs themselves took 554 s of CPU time with the earlier flags and 624 s
+with the current ones, at load averages of 19 to 25 and 30 to 31, so they cannot be
+compared. The side-by-side build ran the test step's Verilator command without ccache for
+both flag sets at once. The current flags cost 5% more CPU time there, about half of it in
+the symbol tables that Verilator writes for public signals (1 MB of C++ against 7 kB). The
+test runs are unchanged within 1%. The large bench, the unit benches and a CI run with the
+current flags were not measured, and the large and unit benches were verilated but not
+compiled.
 
 The chain checks of nhn_trackers used to run twice in simulation, once in a
 simulation-only block and once in the invariants, whose pair loop compares the lines of
@@ -728,8 +770,9 @@ items for `make test`.
   so the fast-corner delays of those cells are in doubt.
 - `.ci/run` has met the half-hour aim in no measured run (the last took 47 minutes with
   four jobs, 23 of them in the formal step), and every run was measured on a shared
-  machine under load. M23 and M27 change the members of the model class, so each still
-  compiles its whole bench (about 500 s) in the mutants step.
+  machine under load. M23 closes a combinational loop in nhn_snoop, which adds scheduler
+  triggers to the model class, so it still compiles its whole bench in the mutants step
+  (529 s with two jobs at a load average of about 32).
 - The protocol model is cut down to finish within five minutes. Requests on both
   lines, and three requests outstanding, did not finish in that time, so no request
   on one line meets an eviction or a request on the other and no three-party race is
