@@ -205,7 +205,10 @@ layouts and a synthesis ran beside them. With the earlier flags, which had expre
 lifting on, no public registers and one compile job per mutant, M23 and M27 each compiled
 their whole bench. With the current flags 198 of the 422 compilations of the two builds were
 served from the cache, and M27 finished first, so M23 compiled with two jobs for most of
-its build. Both mutants were killed each time.
+its build. Both mutants were killed each time. With the current flags M21 and M02, run
+the same way after a `make test` of their catching tests at a load average of about 18,
+took 33 s and 19 s and were killed, with 245 of their 249 compilations served from the
+cache.
 
 | measure | earlier flags | current flags |
 |---|---|---|
