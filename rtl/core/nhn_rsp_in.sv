@@ -113,8 +113,6 @@ module nhn_rsp_in
     assign ack_held_o[agent_idx] = (acks_q != '0);
 
     `NHN_ASSERT(a_rspi_acks_bounded, acks_q <= occupancy[agent_idx])
-    `NHN_ASSERT(a_rspi_slots_bounded,
-                occupancy[agent_idx] + outstanding_q[agent_idx] <= SlotCountW'(RspInCredits))
     `NHN_ASSERT_NEVER(a_rspi_push_full, push[agent_idx] && buffer_full[agent_idx])
     `NHN_INVARIANT(i_rspi_slots,
                    32'(occupancy[agent_idx]) + 32'(outstanding_q[agent_idx]) <= RspInCredits)
