@@ -150,7 +150,7 @@
       retry_setup(name);
       if (mixed) begin
         foreach (cfg.reserve[c]) begin
-          cfg.reserve[c] = agent_classes[c] ? $urandom % 2 : 1 + $urandom % 2;
+          cfg.reserve[c] = agent_classes[c] ? $urandom % 4 : 1 + $urandom % 2;
           cfg.aging[c] = 16 + $urandom % 185;
         end
         program_retry(cfg);
@@ -183,8 +183,9 @@
       if (retry_stats.class_retries(class_t'(3)) == 0)
         fail("setup: no class 3 RetryAck after 1000 cycles of flood");
 
-      // The flood runs until each class has had its reads served, or until a read has waited
-      // twice the bound of the H and S seen so far.
+      // The flood runs until each class has had its reads served and the agents have resent
+      // granted requests while both classes waited, or until a read has waited twice the
+      // bound of the H and S seen so far.
       reserve_io_on = 1;
       reserve_measure();
       while (flood_cycles < most_cycles) begin
@@ -209,6 +210,7 @@
           if (flood_cycles < least_cycles || burst == null || !burst.accepted) continue;
           if (now - burst.accept_cycle > 2 * reserve_io_bound(reserve_io_class[k])) stuck = 1;
         end
+        if (resends_while_both < 4) served = 0;
         if (served || stuck) break;
       end
       if (stuck) ended = "an I/O burst waited twice the bound";
