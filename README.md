@@ -677,7 +677,14 @@ items for `make test`.
 - While I/O requests of two reserved classes both wait with no tracker of their
   classes, granted agent resends can take every tracker that frees. The specification's
   I/O bound J holds only while at most one class is below its reservation with waiting
-  I/O requests as its only demand. Read from the logic and not simulated.
+  I/O requests as its only demand. This was read from the logic and has not been seen in
+  simulation. The tests `io_reserve_two_classes` and `random_io_reserve` build the case in
+  both builds, with I/O reads of classes 1 and 2 waiting together (978 cycles in the large
+  and 1,045 in the small directed run) while granted requests of the agents' classes are
+  resent, and hold every read to J. At commit 0588a5b no read waited more than 310 cycles
+  against a J of at least 11,186 cycles, in `make test` and in `random_io_reserve` on
+  seeds 101 to 140 of the small build and 101 to 120 of the large build (bench binaries of
+  that `make test` run by hand).
 - The specification gives the I/O port no line rate under load. Reads and writes are
   each sent in the order of their own channel, so one page-long INCR burst holds the line
   operations of every later burst in its direction. In `random_io_bp` seed 118 of the
