@@ -39,6 +39,7 @@ class nhn_tb_retry_stats;
     class_t          qos;
     req_op_e         op;
     int              trk;
+    longint unsigned sent;
     longint unsigned ended;
   } live_req_t;
   localparam longint unsigned EndMargin = 256;
@@ -54,6 +55,39 @@ class nhn_tb_retry_stats;
   // I/O bursts of each class in flight, each counted as the lines it can cover
   int unsigned io_lines[NumClasses];
 
+  // AGING_THRESHOLD as written over APB, with the old value kept until the new one has
+  // surely taken effect
+  int unsigned aging[NumClasses];
+  int unsigned aging_old[NumClasses];
+  longint unsigned aging_at;
+
+  // Every wait for a CreditGrant is kept with what decides its bound: whether an I/O burst of
+  // its class was in flight, the highest T and lowest R in force, and whether the agent
+  // stalled its RSP_OUT traffic. hold_run and resend_run are H and S of the whole run,
+  // measured at the ports from above.
+  typedef enum {
+    WAIT_GRANTED,
+    WAIT_CUT,
+    WAIT_OPEN
+  } wait_end_e;
+  typedef struct {
+    int              agent;
+    class_t          qos;
+    longint unsigned start;
+    longint unsigned length;
+    wait_end_e       ending;
+    bit              io;
+    bit              withheld;
+    int unsigned     aging;
+    int unsigned     reserve;
+  } grant_wait_t;
+  grant_wait_t waits[$];
+  bit wait_io[NumAgents][NumClasses];
+  int unsigned wait_aging[NumAgents][NumClasses];
+  int unsigned wait_reserve[NumAgents][NumClasses];
+  longint unsigned hold_run;
+  longint unsigned resend_run;
+
   // While a class owes grants, marks holds the cycle it started to owe and its grants since.
   // span_one is the longest gap between two marks, span_reserve the longest time over which
   // the class received fewer grants than its reservation.
@@ -64,6 +98,7 @@ class nhn_tb_retry_stats;
   longint unsigned span_reserve[NumClasses];
 
   function void clear();
+    close_waits(WAIT_CUT, now);
     foreach (retries[a, c]) begin
       retries[a][c] = 0;
       grants[a][c] = 0;
@@ -80,9 +115,11 @@ class nhn_tb_retry_stats;
     foreach (live_reqs[a]) live_reqs[a].delete();
     foreach (class_reserve[c]) begin
       class_reserve[c] = ClassReserveDefault;
+      aging[c] = nhn_ctrl_pkg::AgingDefault;
       io_lines[c] = 0;
     end
     reserve_at = 0;
+    aging_at = 0;
     grant_of_resend.delete();
     foreach (wait_max[c]) begin
       wait_max[c] = 0;
@@ -118,6 +155,7 @@ class nhn_tb_retry_stats;
     if (owed_since[a][c].size() == 0) begin
       others_since[a][c] = 0;
       withheld[a][c] = 0;
+      wait_begin(a, c, cycle);
     end
     owed_since[a][c].push_back(cycle);
     higher_at_retry[a][c].push_back(higher_grants[c]);
@@ -153,6 +191,8 @@ class nhn_tb_retry_stats;
     if (waited > wait_max[c]) wait_max[c] = waited;
     wait_sum[c] += waited;
     wait_count[c]++;
+    wait_fold(a, c, cycle);
+    keep_wait(a, c, cycle - waited, waited, WAIT_GRANTED);
 
     // Round robin over the agents owed a grant of the class. Grants of one cycle do not
     // count against each other, and the count is judged at the end of the cycle.
@@ -189,9 +229,11 @@ class nhn_tb_retry_stats;
       if (granted_now[a][c]) begin
         others_since[a][c] = 0;
         withheld[a][c] = 0;
+        wait_begin(a, c, cycle);
         any = 1;
       end
     end
+    foreach (owed_since[a, c]) if (owed_since[a][c].size() > 0) wait_fold(a, c, cycle);
     foreach (others_since[a, c]) begin
       if (owed_since[a][c].size() == 0) continue;
       if (others_since[a][c] > others_max[c]) others_max[c] = others_since[a][c];
@@ -209,12 +251,14 @@ class nhn_tb_retry_stats;
     for (int c = 0; c < NumClasses; c++) if (owed_since[a][c].size() > 0) withheld[a][c] = 1;
   endfunction
 
-  function void request(int a, int txn, bit granted, class_t c, req_op_e op);
+  function void request(int a, int txn, bit granted, class_t c, req_op_e op,
+                        longint unsigned cycle);
     live_req_t req;
     sent_granted[a][txn] = granted;
     req.qos = c;
     req.op = op;
     req.trk = -1;
+    req.sent = cycle;
     req.ended = 0;
     live_reqs[a][txn] = req;
   endfunction
@@ -230,7 +274,18 @@ class nhn_tb_retry_stats;
     if (data) ends = err || !is_read(op);
     else if (kind == RSPO_COMP) ends = err || !is_read(op);
     else ends = err;
-    if (ends) live_reqs[a][txn].ended = cycle;
+    if (ends) end_hold(a, txn, cycle);
+  endfunction
+
+  // A line operation holds its tracker within its burst, from the AR or AW handshake to the
+  // last R beat or the B.
+  function void io_hold(longint unsigned cycles);
+    if (cycles > hold_run) hold_run = cycles;
+  endfunction
+
+  function void end_hold(int a, int txn, longint unsigned cycle);
+    live_reqs[a][txn].ended = cycle;
+    if (cycle - live_reqs[a][txn].sent > hold_run) hold_run = cycle - live_reqs[a][txn].sent;
   endfunction
 
   // a CompAck ends a read, and copy-back data or its cancel ends a write-back
@@ -240,7 +295,7 @@ class nhn_tb_retry_stats;
       if (req.trk != trk || req.ended != 0) continue;
       if (ack ? !is_read(req.op) : !(req.op inside {REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL}))
         continue;
-      live_reqs[a][txn].ended = cycle;
+      end_hold(a, txn, cycle);
       return;
     end
   endfunction
@@ -262,6 +317,19 @@ class nhn_tb_retry_stats;
       class_reserve = reserve_next;
       reserve_at = 0;
     end
+    if (aging_at != 0 && cycle >= aging_at) aging_at = 0;
+  endfunction
+
+  function void write_aging(logic [31:0] data, logic [3:0] strobe, longint unsigned cycle);
+    foreach (aging[c]) begin
+      if (aging_at == 0 || aging[c] > aging_old[c]) aging_old[c] = aging[c];
+      if (strobe[c]) aging[c] = int'(data[8*c+:8]);
+    end
+    aging_at = cycle + 2;
+  endfunction
+
+  function int unsigned aging_in_force(class_t c);
+    return (aging_at != 0 && aging_old[c] > aging[c]) ? aging_old[c] : aging[c];
   endfunction
 
   // While a class owes a grant and holds fewer trackers than its reservation, a grant to
@@ -321,6 +389,7 @@ class nhn_tb_retry_stats;
     end
     resends[a][c]++;
     if (cycle - granted_at[a][c][0] > resend_max) resend_max = cycle - granted_at[a][c][0];
+    if (resend_max > resend_run) resend_run = resend_max;
     grant_of_resend[a][cycle] = granted_at[a][c][0];
     void'(granted_at[a][c].pop_front());
   endfunction
@@ -341,6 +410,109 @@ class nhn_tb_retry_stats;
         fail($sformatf("%s: agent %0d class %0d has %0d RetryAck, %0d CreditGrant, %0d resends",
                        what, a, c, retries[a][c], grants[a][c], resends[a][c]));
       end
+    end
+  endfunction
+
+  // grant waits
+  function void wait_begin(int a, class_t c, longint unsigned cycle);
+    wait_io[a][c] = io_lines[c] > 0;
+    wait_aging[a][c] = aging_in_force(c);
+    wait_reserve[a][c] = class_reserve[c];
+  endfunction
+
+  function void wait_fold(int a, class_t c, longint unsigned cycle);
+    if (io_lines[c] > 0) wait_io[a][c] = 1;
+    if (aging_in_force(c) > wait_aging[a][c]) wait_aging[a][c] = aging_in_force(c);
+    if (class_reserve[c] < wait_reserve[a][c]) wait_reserve[a][c] = class_reserve[c];
+  endfunction
+
+  function void keep_wait(int a, class_t c, longint unsigned start, longint unsigned length,
+                          wait_end_e ending);
+    grant_wait_t wait_rec;
+    wait_rec.agent = a;
+    wait_rec.qos = c;
+    wait_rec.start = start;
+    wait_rec.length = length;
+    wait_rec.ending = ending;
+    wait_rec.io = wait_io[a][c];
+    wait_rec.withheld = withheld[a][c];
+    wait_rec.aging = wait_aging[a][c];
+    wait_rec.reserve = wait_reserve[a][c];
+    waits.push_back(wait_rec);
+  endfunction
+
+  // the oldest owed grant of each agent and class, cut by a reset or still open at the end
+  function void close_waits(wait_end_e ending, longint unsigned cycle);
+    foreach (owed_since[a, c]) begin
+      longint unsigned start;
+      if (owed_since[a][c].size() == 0) continue;
+      start = owed_since[a][c][0];
+      if (last_grant[a][c] > start) start = last_grant[a][c];
+      wait_fold(a, class_t'(c), cycle);
+      keep_wait(a, class_t'(c), start, cycle - start, ending);
+    end
+  endfunction
+
+  // B of the specification, with the factor 2 N while an I/O burst of the class was in flight
+  function longint unsigned wait_bound(grant_wait_t wait_rec);
+    longint unsigned hs = hold_run + resend_run;
+    longint unsigned share = wait_rec.io ? 2 * NumAgents : NumAgents;
+    longint unsigned aged = share * (wait_rec.aging + 2 * hs);
+    longint unsigned reserved;
+    if (wait_rec.reserve == 0) return aged;
+    reserved = 2 * ((share + wait_rec.reserve - 1) / wait_rec.reserve) * hs;
+    return (reserved < aged) ? reserved : aged;
+  endfunction
+
+  // Every wait is judged once the run's H and S are known. A wait cut by a reset or still
+  // open counts with the cycles it has lasted, which its bound must also cover.
+  bit reported;
+
+  function void report();
+    if (reported) return;
+    reported = 1;
+    close_waits(WAIT_OPEN, now);
+    $display("RESULT grant waits H %0d S %0d", hold_run, resend_run);
+    for (int c = 0; c < NumClasses; c++) begin
+      int unsigned checked = 0;
+      int unsigned with_io = 0;
+      int unsigned unstated = 0;
+      int unsigned cut = 0;
+      int unsigned open = 0;
+      longint unsigned longest = 0;
+      longint unsigned longest_bound = 0;
+      longint unsigned unstated_longest = 0;
+      longint margin = 0;
+      foreach (waits[k]) begin
+        grant_wait_t wait_rec = waits[k];
+        longint unsigned bound;
+        if (int'(wait_rec.qos) != c) continue;
+        if (wait_rec.ending == WAIT_CUT) cut++;
+        if (wait_rec.ending == WAIT_OPEN) open++;
+        if (wait_rec.withheld) begin
+          unstated++;
+          if (wait_rec.length > unstated_longest) unstated_longest = wait_rec.length;
+          continue;
+        end
+        bound = wait_bound(wait_rec);
+        if (checked == 0 || longint'(bound) - longint'(wait_rec.length) < margin)
+          margin = longint'(bound) - longint'(wait_rec.length);
+        checked++;
+        if (wait_rec.io) with_io++;
+        if (wait_rec.length >= longest) begin
+          longest = wait_rec.length;
+          longest_bound = bound;
+        end
+        if (wait_rec.length > bound)
+          fail($sformatf("agent %0d: class %0d grant owed from cycle %0d for %0d cycles%s, bound %0d (T %0d, R %0d, H %0d, S %0d%s)",
+                         wait_rec.agent, c, wait_rec.start, wait_rec.length,
+                         wait_rec.ending == WAIT_GRANTED ? "" : " without a CreditGrant", bound,
+                         wait_rec.aging, wait_rec.reserve, hold_run, resend_run,
+                         wait_rec.io ? ", I/O burst of the class in flight" : ""));
+      end
+      $display("RESULT grant waits class %0d: %0d checked (%0d with I/O in flight), longest %0d bound %0d, least margin %0d; %0d without a stated bound (agent stalled RSP_OUT), longest %0d; %0d cut by reset, %0d open at the end",
+               c, checked, with_io, longest, longest_bound, margin, unstated, unstated_longest,
+               cut, open);
     end
   endfunction
 

@@ -37,13 +37,15 @@ module nhn_tb_retry_monitor
     input logic                            reserve_write_i,
     input logic            [         31:0] reserve_data_i,
     input logic            [          3:0] reserve_strobe_i,
+    input logic                            aging_write_i,
     input int unsigned                     trk_free_i
 );
 
   // I/O bursts in flight by ID
   typedef struct {
-    class_t      qos;
-    int unsigned lines;
+    class_t          qos;
+    int unsigned     lines;
+    longint unsigned accepted;
   } io_burst_t;
   io_burst_t       io_reads[int][$];
   io_burst_t       io_writes[int][$];
@@ -107,24 +109,29 @@ module nhn_tb_retry_monitor
           retry_stats.tracker_end(a, int'(dati_flit_i[a].trk), 0, cycle_i);
       end
       if (io_ar_i) begin
-        io_burst_t burst = '{io_arqos_i[3:2], burst_lines(io_araddr_i, io_arlen_i, io_arsize_i)};
+        io_burst_t burst = '{io_arqos_i[3:2], burst_lines(io_araddr_i, io_arlen_i, io_arsize_i),
+                             cycle_i};
         io_reads[int'(io_arid_i)].push_back(burst);
         retry_stats.io_lines[burst.qos] += burst.lines;
       end
       if (io_aw_i) begin
-        io_burst_t burst = '{io_awqos_i[3:2], burst_lines(io_awaddr_i, io_awlen_i, io_awsize_i)};
+        io_burst_t burst = '{io_awqos_i[3:2], burst_lines(io_awaddr_i, io_awlen_i, io_awsize_i),
+                             cycle_i};
         io_writes[int'(io_awid_i)].push_back(burst);
         retry_stats.io_lines[burst.qos] += burst.lines;
       end
       if (io_rlast_i && io_reads.exists(int'(io_rid_i)) && io_reads[int'(io_rid_i)].size() > 0) begin
         io_burst_t burst = io_reads[int'(io_rid_i)].pop_front();
         retry_stats.io_lines[burst.qos] -= burst.lines;
+        retry_stats.io_hold(cycle_i - burst.accepted);
       end
       if (io_b_i && io_writes.exists(int'(io_bid_i)) && io_writes[int'(io_bid_i)].size() > 0) begin
         io_burst_t burst = io_writes[int'(io_bid_i)].pop_front();
         retry_stats.io_lines[burst.qos] -= burst.lines;
+        retry_stats.io_hold(cycle_i - burst.accepted);
       end
       if (reserve_write_i) retry_stats.write_reserve(reserve_data_i, reserve_strobe_i, cycle_i);
+      if (aging_write_i) retry_stats.write_aging(reserve_data_i, reserve_strobe_i, cycle_i);
 
       // A grant in the cycle of another agent's RetryAck was decided before that agent was
       // owed, so grants are taken first and do not count against it.
@@ -139,7 +146,7 @@ module nhn_tb_retry_monitor
       for (int a = 0; a < NumAgents; a++) begin
         if (!req_valid_i[a]) continue;
         retry_stats.request(a, int'(req_flit_i[a].txn_id), req_flit_i[a].granted,
-                            req_flit_i[a].qos, req_flit_i[a].opcode);
+                            req_flit_i[a].qos, req_flit_i[a].opcode, cycle_i);
         if (req_flit_i[a].granted) retry_stats.resend(a, req_flit_i[a].qos, cycle_i);
       end
       retry_stats.cycle_end(cycle_i);

@@ -41,6 +41,7 @@ package nhn_tb_test_pkg;
     endtask
 
     function void finish_report();
+      if (retry_stats != null) retry_stats.report();
       if (error_count == 0) begin
         $display("TEST %s PASSED", test_name);
         $finish;
