@@ -41,14 +41,15 @@ module nhn_tb_retry_monitor
     input int unsigned                     trk_free_i
 );
 
-  // I/O bursts in flight by ID
+  // I/O bursts in flight by direction and ID
+  localparam int IoRead = 0;
+  localparam int IoWrite = 1;
   typedef struct {
     class_t          qos;
     int unsigned     lines;
     longint unsigned accepted;
   } io_burst_t;
-  io_burst_t       io_reads[int][$];
-  io_burst_t       io_writes[int][$];
+  io_burst_t       io_bursts[2][int][$];
 
   // With +GRANT_TRACE every port event of the retry rules is printed, limited to the cycles
   // from +GRANT_TRACE_FROM to +GRANT_TRACE_TO when those are given.
@@ -82,11 +83,26 @@ module nhn_tb_retry_monitor
     return (int'(addr[5:0]) + (int'(len) + 1) * (1 << size)) / 64 + 1;
   endfunction
 
+  function automatic void burst_open(int direction, int id, logic [3:0] qos, addr_t addr,
+                                     logic [7:0] len, logic [2:0] size);
+    io_burst_t burst = '{qos[3:2], burst_lines(addr, len, size), cycle_i};
+    io_bursts[direction][id].push_back(burst);
+    retry_stats.io_lines[burst.qos] += burst.lines;
+  endfunction
+
+  // R and B of one ID come in the order of its AR or AW handshakes
+  function automatic void burst_close(int direction, int id);
+    io_burst_t burst;
+    if (!io_bursts[direction].exists(id) || io_bursts[direction][id].size() == 0) return;
+    burst = io_bursts[direction][id].pop_front();
+    retry_stats.io_lines[burst.qos] -= burst.lines;
+    retry_stats.io_hold(cycle_i - burst.accepted);
+  endfunction
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       awaiting_ack = 0;
-      io_reads.delete();
-      io_writes.delete();
+      foreach (io_bursts[direction]) io_bursts[direction].delete();
       if (retry_stats != null) retry_stats.clear();
     end else if (retry_stats != null) begin
       retry_stats.sample_free(trk_free_i);
@@ -108,28 +124,12 @@ module nhn_tb_retry_monitor
             dati_flit_i[a].opcode inside {DATI_COPY_BACK, DATI_COPY_CANCEL})
           retry_stats.tracker_end(a, int'(dati_flit_i[a].trk), 0, cycle_i);
       end
-      if (io_ar_i) begin
-        io_burst_t burst = '{io_arqos_i[3:2], burst_lines(io_araddr_i, io_arlen_i, io_arsize_i),
-                             cycle_i};
-        io_reads[int'(io_arid_i)].push_back(burst);
-        retry_stats.io_lines[burst.qos] += burst.lines;
-      end
-      if (io_aw_i) begin
-        io_burst_t burst = '{io_awqos_i[3:2], burst_lines(io_awaddr_i, io_awlen_i, io_awsize_i),
-                             cycle_i};
-        io_writes[int'(io_awid_i)].push_back(burst);
-        retry_stats.io_lines[burst.qos] += burst.lines;
-      end
-      if (io_rlast_i && io_reads.exists(int'(io_rid_i)) && io_reads[int'(io_rid_i)].size() > 0) begin
-        io_burst_t burst = io_reads[int'(io_rid_i)].pop_front();
-        retry_stats.io_lines[burst.qos] -= burst.lines;
-        retry_stats.io_hold(cycle_i - burst.accepted);
-      end
-      if (io_b_i && io_writes.exists(int'(io_bid_i)) && io_writes[int'(io_bid_i)].size() > 0) begin
-        io_burst_t burst = io_writes[int'(io_bid_i)].pop_front();
-        retry_stats.io_lines[burst.qos] -= burst.lines;
-        retry_stats.io_hold(cycle_i - burst.accepted);
-      end
+      if (io_ar_i)
+        burst_open(IoRead, int'(io_arid_i), io_arqos_i, io_araddr_i, io_arlen_i, io_arsize_i);
+      if (io_aw_i)
+        burst_open(IoWrite, int'(io_awid_i), io_awqos_i, io_awaddr_i, io_awlen_i, io_awsize_i);
+      if (io_rlast_i) burst_close(IoRead, int'(io_rid_i));
+      if (io_b_i) burst_close(IoWrite, int'(io_bid_i));
       if (reserve_write_i) retry_stats.write_reserve(reserve_data_i, reserve_strobe_i, cycle_i);
       if (aging_write_i) retry_stats.write_aging(reserve_data_i, reserve_strobe_i, cycle_i);
 

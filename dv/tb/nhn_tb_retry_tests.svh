@@ -316,6 +316,21 @@ task test_evict_grant_bounce_full();
   finish_traffic();
 endtask
 
+// Every tracker outside the eviction reserve is held by a class 2 read of the pinner that
+// waits only for its CompAck.
+task pin_trackers(int pinner, int unsigned tag, output nhn_tb_txn pins[$]);
+  env.agents[pinner].hold_ack = 1;
+  for (int k = 0; k < int'(NumTrackers - EvictReserve); k++)
+    pins.push_back(issue(pinner, REQ_READ_SHARED, line_at(1500 + k, tag), class_t'(2)));
+  foreach (pins[k]) wait_done(pins[k]);
+  retry_stats.mark_free();
+  wait_cycles(20);
+  if (retry_stats.free_min != EvictReserve)
+    fail($sformatf("setup: %0d trackers free, expected the eviction reserve %0d",
+                   retry_stats.free_min, EvictReserve));
+  foreach (pins[k]) if (pins[k].retried) fail($sformatf("setup: pin %0d was retried", k));
+endtask
+
 // Every tracker outside the eviction reserve waits only for its CompAck and class 0 reserves
 // one. A request of each class is refused, class 0 from the last agent so that its RetryAck is
 // not first. While class 0 waits with no tracker, a draining tracker may back a grant of
@@ -323,7 +338,6 @@ endtask
 task test_retry_drain_reserve();
   retry_cfg_t cfg = retry_defaults();
   int pinner = 2;
-  int unsigned pin_count = NumTrackers - EvictReserve;
   int unsigned waited = 0;
   bit all_granted = 0;
   longint unsigned first_sent[NumClasses];
@@ -336,17 +350,7 @@ task test_retry_drain_reserve();
   wait_init();
   program_retry(cfg);
 
-  // trackers held by CompAcks
-  env.agents[pinner].hold_ack = 1;
-  for (int k = 0; k < int'(pin_count); k++)
-    pins.push_back(issue(pinner, REQ_READ_SHARED, line_at(1500 + k, 42), class_t'(2)));
-  foreach (pins[k]) wait_done(pins[k]);
-  retry_stats.mark_free();
-  wait_cycles(20);
-  if (retry_stats.free_min != EvictReserve)
-    fail($sformatf("setup: %0d trackers free, expected the eviction reserve %0d",
-                   retry_stats.free_min, EvictReserve));
-  foreach (pins[k]) if (pins[k].retried) fail($sformatf("setup: pin %0d was retried", k));
+  pin_trackers(pinner, 42, pins);
 
   // one request per class, all in the same cycle
   foreach (refused[c])
@@ -423,7 +427,6 @@ endfunction
 // request arrives, and that request must be refused.
 task test_retry_reserve_classes();
   int pinner = 2;
-  int unsigned pin_count = NumTrackers - EvictReserve;
   int short_agent[3] = '{3, 1, 0};
   bit short_classes[NumClasses] = '{1, 1, 0, 1};
   bit every[NumClasses] = '{1, 1, 1, 1};
@@ -438,17 +441,7 @@ task test_retry_reserve_classes();
   wait_init();
   program_retry(retry_defaults());
 
-  // trackers held by CompAcks
-  env.agents[pinner].hold_ack = 1;
-  for (int k = 0; k < int'(pin_count); k++)
-    pins.push_back(issue(pinner, REQ_READ_SHARED, line_at(1500 + k, 43), class_t'(2)));
-  foreach (pins[k]) wait_done(pins[k]);
-  retry_stats.mark_free();
-  wait_cycles(20);
-  if (retry_stats.free_min != EvictReserve)
-    fail($sformatf("setup: %0d trackers free, expected the eviction reserve %0d",
-                   retry_stats.free_min, EvictReserve));
-  foreach (pins[k]) if (pins[k].retried) fail($sformatf("setup: pin %0d was retried", k));
+  pin_trackers(pinner, 43, pins);
 
   // three short classes refused in the same cycle
   for (int k = 0; k < 3; k++)
