@@ -984,3 +984,112 @@ still had several possible values, and it settles the line.
 When a MakeInvalid drops a dirty copy, the line follows memory in the home's order
 (Requests), so a memory write that the port makes later for a request ordered before
 the MakeInvalid still sets the value.
+
+Retry monitor
+-------------
+
+The retry monitor (``nhn_tb_retry_monitor``, with its counts in ``nhn_tb_retry_stats``)
+runs in every top-level test. It sees REQ, RSP_OUT, RSP_IN, DAT_OUT and DAT_IN of every
+agent, the AR channel of the memory port, the AR, R, AW and B channels of the I/O port,
+and the APB writes to ``CLASS_RESERVE`` and ``AGING_THRESHOLD``. Its one view inside the
+home is the free-tracker count, which only the fewest-free checks of the retry tests
+read. Each check below fails the test in the cycle it is broken, except the grant wait,
+which is judged when the test ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Fails when
+   * - Granted request refused
+     - A RetryAck names a request that was sent with ``granted`` set.
+   * - Grant owed
+     - A CreditGrant of a class reaches an agent that is owed no grant of that class.
+   * - Resend
+     - A request is sent with ``granted`` set by an agent that holds no unused
+       CreditGrant of its class.
+   * - Round robin
+     - An agent owed a grant of a class sees N CreditGrants of that class go to other
+       agents during one wait. Grants of one cycle do not count against each other,
+       and a wait in which the agent stalled its RSP_OUT traffic is not held to it.
+   * - Class reservation
+     - A CreditGrant of one class is sent while another class that owes a grant holds
+       fewer trackers than its reservation, and the free trackers beyond the eviction
+       reserve cannot cover that shortfall. The holdings and the free count are bounded
+       at the ports so that the check errs toward passing.
+   * - Grant wait
+     - A wait for a CreditGrant lasts longer than the bound of the interface
+       specification (Grant bound) for its situation.
+
+A wait is that of an agent's oldest owed grant of a class, from the later of its
+RetryAck and the agent's previous CreditGrant of that class. Its bound is
+N (T + 2 (H + S)) cycles, or 2 ceil(N / R) (H + S) cycles where R is at least 1 and that
+is less. If an I/O burst of the class was in flight in any cycle of the wait, N becomes
+2 N in both forms, because the I/O port can be owed a grant of a class only while one
+of its bursts of that class is in flight. T is the highest ``AGING_THRESHOLD`` and R the
+lowest ``CLASS_RESERVE`` of the class in force during the wait, and a written value is
+taken to settle two cycles after its APB access.
+
+H and S are taken over the whole run, across resets, and from above, so the bound is
+never tighter than the specification's. H is the longest time from a REQ that was not
+retried to the end of its transaction (its CompAck, or its last response or data), or
+from an I/O burst's AR or AW handshake to its last R beat or its B. The tracker hold of
+every request and line operation lies inside one of these. S is the longest time from a
+CreditGrant to the resend that uses it, with the cycles in which the agent held no REQ
+credit included. A long I/O burst therefore sets H in the I/O tests, and there the bound
+is far looser than the specification's.
+
+A wait cut short by a reset, or by a test that clears the counts, and a wait still open
+when the test ends are judged by the cycles they have lasted.
+
+The specification states the grant bound only while every agent sinks its RSP_OUT
+traffic, and it states none for an agent that withholds it. A wait in which the waiting
+agent stalled its RSP_OUT sink or held back an RSP_OUT credit is therefore counted as
+having no stated bound and is not checked. Stalls of SNP and DAT_OUT are not seen at the
+ports. They lengthen tracker holds, which H covers, so those waits are checked, which is
+stricter than the specification for an agent that withholds its own SNP or DAT_OUT
+credits. The waits of the other agents while one agent withholds credits are checked, as
+the specification states, with H and S of the whole run. The I/O port's own waits for a
+grant are kept inside the home and are not seen at the ports, so the monitor checks
+none of them. ``io_grant_bound`` holds each one-line I/O read of its flood to
+2 G + H + S + 6 cycles from its AR handshake to the AR of its memory read.
+
+When a test ends the monitor prints these lines:
+
+.. code-block:: text
+
+   RESULT grant waits H <H> S <S>
+   RESULT grant waits class <c>: <n> checked (<m> with I/O in flight), longest <w> bound <b>,
+       least margin <d>; <u> without a stated bound (agent stalled RSP_OUT), longest <x>;
+       <k> cut by reset, <o> open at the end
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Count
+     - Meaning
+   * - ``H``, ``S``
+     - H and S of the run as measured above.
+   * - ``checked``
+     - Waits of the class judged against their bound.
+   * - ``with I/O in flight``
+     - Those of them judged with the factor 2 N.
+   * - ``longest``, ``bound``
+     - The longest checked wait and its bound.
+   * - ``least margin``
+     - The smallest bound less wait over the checked waits, negative when a wait
+       failed.
+   * - ``without a stated bound``
+     - Waits in which the waiting agent stalled its RSP_OUT traffic, and the longest
+       of them.
+   * - ``cut by reset``
+     - Waits ended by a reset or by a test that cleared the counts, whether checked or
+       not.
+   * - ``open at the end``
+     - Waits still owed when the test ended, whether checked or not.
+
+The retry tests and ``agent_bound_io_waiting`` also hold the longest wait of each class
+they flood to the grant bound, with H measured on their own requests, and print it in
+their own ``RESULT`` lines.
