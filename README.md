@@ -324,6 +324,17 @@ ahead of a MakeUnique and one was left undecided, and of the 18,255 of the large
 three and three (see the known issues). The whole test list of both builds passed except the
 three tests listed as known issues (152 of 154 small, 158 of 159 large).
 
+The retry monitor judges every wait for a CreditGrant in every top-level test against the
+specification's grant bound for its situation (doc/verification.rst, Retry monitor). With
+`make test MATCH='^(large|small) [^/]*(retry|grant|io|credit|connect|random|smoke)'` at
+commit c8f588a, the 125 top-level tests of both builds that the pattern selects passed,
+and so did the 31 I/O port unit tests it also selects. The top-level tests judged 86,660
+waits, 27,092 of them with an I/O burst of their class in flight. Another 29,794 waits,
+of agents that stalled their RSP_OUT traffic, have no stated bound and were counted
+only. The least margin, 885 cycles, was that of `small evict_reserve_retry`, and H
+measured at the ports reached 35,157 cycles in `large connect_snoop_in_sweep`, so most
+of these bounds are loose (see the known issues).
+
 ### Synthesis and timing
 
 `make synth` runs the stock flow's synthesis with syn/config.mk. Every unit larger than
@@ -730,6 +741,12 @@ items for `make test`.
   four jobs, 23 of them in the formal step), and every run was measured on a shared
   machine under load. M23 and M27 change the members of the model class, so each still
   compiles its whole bench (about 500 s) in the mutants step.
+- The retry monitor measures H and S at the ports from above: a request's hold from its
+  REQ, and a line operation's hold as its whole I/O burst. Tests that hold responses or
+  run long bursts on purpose therefore raise the grant bound far above the wait it
+  judges. A wait in which the agent stalled its RSP_OUT traffic has no stated bound and
+  is only counted, which is the case for most waits of the backpressure tests. The I/O
+  port's own grant waits are not seen at the ports.
 - The protocol model is cut down to finish within five minutes. Requests on both
   lines, and three requests outstanding, did not finish in that time, so no request
   on one line meets an eviction or a request on the other and no three-party race is
