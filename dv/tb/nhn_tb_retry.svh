@@ -503,12 +503,13 @@ class nhn_tb_retry_stats;
           longest = wait_rec.length;
           longest_bound = bound;
         end
-        if (wait_rec.length > bound)
+        if (wait_rec.length > bound) begin
+          string ended = (wait_rec.ending == WAIT_GRANTED) ? "" : " without a CreditGrant";
+          string io = wait_rec.io ? ", I/O burst of the class in flight" : "";
           fail($sformatf("agent %0d: class %0d grant owed from cycle %0d for %0d cycles%s, bound %0d (T %0d, R %0d, H %0d, S %0d%s)",
-                         wait_rec.agent, c, wait_rec.start, wait_rec.length,
-                         wait_rec.ending == WAIT_GRANTED ? "" : " without a CreditGrant", bound,
-                         wait_rec.aging, wait_rec.reserve, hold_run, resend_run,
-                         wait_rec.io ? ", I/O burst of the class in flight" : ""));
+                         wait_rec.agent, c, wait_rec.start, wait_rec.length, ended, bound,
+                         wait_rec.aging, wait_rec.reserve, hold_run, resend_run, io));
+        end
       end
       $display("RESULT grant waits class %0d: %0d checked (%0d with I/O in flight), longest %0d bound %0d, least margin %0d; %0d without a stated bound (agent stalled RSP_OUT), longest %0d; %0d cut by reset, %0d open at the end",
                c, checked, with_io, longest, longest_bound, margin, unstated, unstated_longest,
