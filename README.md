@@ -327,7 +327,7 @@ three tests listed as known issues (152 of 154 small, 158 of 159 large).
 The retry monitor judges every wait for a CreditGrant in every top-level test against the
 specification's grant bound for its situation (doc/verification.rst, Retry monitor). With
 `make test MATCH='^(large|small) [^/]*(retry|grant|io|credit|connect|random|smoke)'` at
-commit c8f588a, the 125 top-level tests of both builds that the pattern selects passed,
+commit cdd8e50, the 125 top-level tests of both builds that the pattern selects passed,
 and so did the 31 I/O port unit tests it also selects. The top-level tests judged 86,660
 waits, 27,092 of them with an I/O burst of their class in flight. Another 29,794 waits,
 of agents that stalled their RSP_OUT traffic, have no stated bound and were counted
