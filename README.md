@@ -354,11 +354,11 @@ The tracker counts that the ingress admission and grant rules read are registers
 nhn_trackers, so no path runs from a tracker entry's state into the margins. The table
 gives three full runs. The first is the RTL before that change (commit 2114e38), the
 others commit c6df95a, which registers the counts, splits the ingress and fixes the grant
-rule and round robin. The shipped RTL differs from c6df95a in the ingress grant unit
-alone: the RetryAcks in flight are counted from the registered RetryAck choice, the
-grant round robin takes its requests from registered counts, and an agent whose RSP_OUT
-traffic does not move gives up its turn. The large build of the shipped RTL has not been
-synthesized in full.
+rule and round robin. The shipped RTL differs from c6df95a in the ingress alone: the
+RetryAcks in flight are counted from the registered RetryAck choice, the grant round
+robin takes its requests from registered counts, an agent whose RSP_OUT traffic does
+not move gives up its turn, and the offer choice no longer waits for the grant choice.
+The large build of the shipped RTL has not been synthesized in full.
 
 | figure (`make synth`) | large, 2114e38 | large, c6df95a | small, c6df95a | requirement |
 |---|---|---|---|---|
@@ -383,23 +383,49 @@ the grant choice. The small build meets setup before placement, with 262.6 ps to
 its worst path, from the ingress request valid register through the grant choice into a
 class arbiter mask.
 
-The two ingress changes after c6df95a take the RetryAck counts and the grant round robin
-off the retry choice. They were timed on nhn_ingress synthesized alone in the large build
-(`NHN_UNIT=nhn_ingress`, timed with syn/timing.tcl and the port budgets of
-syn/constraints.sdc) before the change to the turn of an agent that does not sink its
-RSP_OUT traffic, which adds a registered stall flag per agent to the round robin's
-requests. nhn_trackers alone meets timing with its registered counts.
+The ingress changes after c6df95a were timed on nhn_ingress synthesized alone in the
+large build (`NHN_UNIT=nhn_ingress`, the flow's synthesis with syn/config.mk, timed with
+syn/timing.tcl and the port budgets of syn/constraints.sdc). syn/timing.tcl prints the
+worst slack over every endpoint, ports included, so the register-to-register figures of
+the last two runs were read by hand from the same netlist after the same set-up, with
+OpenROAD's `find_timing_paths -from [all_registers] -to [all_registers]`. The first run
+is the RTL before the registered stall flag of each agent joined the round robin's
+requests, the second the RTL with it (commit 913ac3b), and the third the shipped RTL
+(commit 7bf5aa8). nhn_trackers alone meets timing with its registered counts.
 
 | unit alone, large (`NHN_UNIT`) | RTL | cells | area | worst register-to-register slack | failing register-to-register endpoints |
 |---|---|---|---|---|---|
 | nhn_trackers | c6df95a | 169,651 | 17,895 um^2 | +642.5 ps | 0 |
-| nhn_ingress | shipped, without the stall flag | 35,612 | 4,789 um^2 | -70.2 ps | 138 |
+| nhn_ingress | before the stall flag | 35,612 | 4,789 um^2 | -70.2 ps | 138 |
+| nhn_ingress | 913ac3b | 36,257 | 4,885 um^2 | -7.0 ps | 7 |
+| nhn_ingress | 7bf5aa8 (shipped) | 37,860 | 5,070 um^2 | +162.1 ps | 0 |
 
-The worst register-to-register path of nhn_ingress alone (-70.2 ps) runs from an
-owed-grant count through the grant choice into a class arbiter mask. With the port
-budgets, inputs such as `evict_bounce_i` and `trk_late_take_i` fail by up to -375.8 ps
-against the 667 ps input budget, although `trk_late_take_i` leaves a register of
-nhn_trackers.
+At 913ac3b every failing register-to-register path ran from an owed-grant count through
+the grant round robin and the grant choice into the offer register, and the class
+arbiter masks had 29.1 ps to spare on the same path. The grant of a cycle only decides
+which admission rule a waiting request meets, so the shipped ingress chooses the offer
+for both cases and lets the grant select one at the registers, and it keeps a
+registered flag of each nonzero owed-grant count (doc/architecture.rst). Its worst
+register-to-register path runs from the RetryAck choice of the last cycle through the
+class demand into the registered margins (+162.1 ps), and the offer register and the
+class arbiter masks follow with +164.7 ps and +178.2 ps from the offer register's
+valid bit.
+
+With the port budgets (667 ps of the 2,222 ps period outside the unit), 255 endpoints of
+the shipped ingress alone fail from three inputs, each of which leaves a register of
+another unit in the full build: `trk_late_take_i` (`late_take_q` of nhn_trackers) by
+-238.8 ps into the offer register, `trk_class_count_i` (`class_count_q` of
+nhn_trackers) by -138.9 ps into the registered margins, and `class_reserve_i` (the
+reservation register of nhn_regs) by -104.8 ps into the same margins. The outputs
+`grant_rsp_valid_o` and `grant_rsp_o` fail by -159.8 ps on the path from
+`trk_late_take_i`, which holds both port budgets. `evict_done_slot_i` and
+`evict_bounce_i` no longer fail. At 913ac3b the worst input path was -434.0 ps, from
+`evict_done_slot_i` into the grant reservation counts, which now take the completed
+Evict last.
+
+On commit 7bf5aa8, `make lint`, `make elab` and the 165 tests of both builds selected by
+`make test MATCH='retry|grant|credit|io|connect|smoke|random'` pass, the retry monitor
+checking the grant rules in each of them. The rest of the test list was not run on it.
 
 Per unit, from the full runs (`make synth`):
 
@@ -670,10 +696,11 @@ items for `make test`.
   -172.0 ps at 28 endpoints (TNS -2,105 ps), from a tracker entry's phase register
   through the tracker counts into the grant margins, which is the best full-build
   figure. The shipped ingress takes the RetryAck counts and the grant round robin off
-  the retry choice, and synthesized alone it still fails register to register by
-  -70.2 ps at 138 endpoints, from an owed-grant count through the grant choice into a
-  class arbiter mask. The shipped RTL has not been synthesized in full. The small build
-  meets timing at c6df95a.
+  the retry choice and chooses its offer beside the grant choice rather than after it.
+  Synthesized alone it meets timing register to register with +162.1 ps to spare, and
+  three inputs that leave registers of other units fail against the port budget by up
+  to -238.8 ps. The shipped RTL has not been synthesized in full, so the full build's
+  paths across units are not timed. The small build meets timing at c6df95a.
 - While I/O requests of two reserved classes both wait with no tracker of their
   classes, granted agent resends can take every tracker that frees. The specification's
   I/O bound J holds only while at most one class is below its reservation with waiting
