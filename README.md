@@ -423,9 +423,11 @@ reservation register of nhn_regs) by -104.8 ps into the same margins. The output
 `evict_done_slot_i` into the grant reservation counts, which now take the completed
 Evict last.
 
-On commit 7bf5aa8, `make lint`, `make elab` and the 165 tests of both builds selected by
-`make test MATCH='retry|grant|credit|io|connect|smoke|random'` pass, the retry monitor
-checking the grant rules in each of them. The rest of the test list was not run on it.
+On commit 7bf5aa8, `make lint`, `make elab`, the 165 tests of both builds selected by
+`make test MATCH='retry|grant|credit|io|connect|smoke|random'` and every top-level test
+of both builds (`MATCH='^(large|small) [^/]*$'`, 255 tests) pass, the retry monitor
+checking the grant rules in each of them. The 20 unit-bench tests outside the first
+selection, coverage, the mutants and the proofs were not run on it.
 
 Per unit, from the full runs (`make synth`):
 
