@@ -426,8 +426,10 @@ Evict last.
 On commit 7bf5aa8, `make lint`, `make elab`, the 165 tests of both builds selected by
 `make test MATCH='retry|grant|credit|io|connect|smoke|random'` and every top-level test
 of both builds (`MATCH='^(large|small) [^/]*$'`, 255 tests) pass, the retry monitor
-checking the grant rules in each of them. The 20 unit-bench tests outside the first
-selection, coverage, the mutants and the proofs were not run on it.
+checking the grant rules in each of them, and the two mutants on nhn_ingress_slots.sv
+(M03 and M19, `make mutants MUTANTS_ARGS="M19 M03"`) are killed. The 20 unit-bench
+tests outside the first selection, coverage, the other mutants and the proofs were not
+run on it.
 
 Per unit, from the full runs (`make synth`):
 
