@@ -12,7 +12,7 @@ out=$BUILD_DIR/formal
 mkdir -p "$out"
 status=0
 
-tools=("$SBY" yosys yices-smt2)
+tools=("$SBY" yosys yices-smt2 bitwuzla)
 [[ $RUN_SIM == yes ]] && tools+=("$VERILATOR")
 for tool in "${tools[@]}"; do
   command -v "$tool" >/dev/null || {
