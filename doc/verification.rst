@@ -3,9 +3,9 @@ Proofs and coverage
 
 The formal build (2 agents, 4 trackers, one 2-way set, ``rtl/nhn_formal.f``) is
 checked by SymbiYosys through a harness, ``formal/nhn_formal_tb.sv``, that places
-``nhn_top`` between two model agents and a model memory. The ``deep`` task of
-``formal/nhn_formal.sby`` runs abc bmc3 on the flattened AIGER model, and every other
-task uses smtbmc with yices.
+``nhn_top`` between two model agents and a model memory. The ``bmc`` and ``deep``
+tasks of ``formal/nhn_formal.sby`` use smtbmc with bitwuzla, and every other task uses
+smtbmc with yices.
 
 .. list-table::
    :header-rows: 1
@@ -459,16 +459,20 @@ carries no data payloads. Before the proof the memories are mapped to registers 
 the wide registers are split, so that the data bits that no property reads drop out of
 the model. The 256-bit data flits and the 44-bit addresses are widths of the protocol,
 which the configuration package of the formal build does not set. No payload bit
-reaches the solver. The AIGER model of the ``deep`` task keeps 4,677 register bits
-(4,332 after structural hashing in ABC), which hold control state, SF words and the
-38-bit lines of the queues that compare addresses.
+reaches the solver. The model of the ``deep`` task keeps 4,855 register bits after
+structural hashing in ABC, which hold control state, SF words and the 38-bit lines of
+the queues that compare addresses. Signal correspondence (ABC ``scorr``) merged none of
+them.
 
 Results
 -------
 
-The times are wall-clock times on a shared machine of eight cores under heavy load
-(a load average of 20 to 25 for the older rows, about 34 for ``make formal`` with the
-agent invariants and the ``prove`` task, and 30 to 44 for the bound and I/O rows).
+The times are wall-clock times on a shared machine of eight cores that also ran two
+layouts, a synthesis and other builds, with the load average during the run. Where the
+load changed the wall-clock time most, the CPU time of the proof is given too. The
+``bmc``, Verilator and ``deep`` rows were run on the commit that gave the ``bmc`` and
+``deep`` tasks bitwuzla. The other rows are older and ran under a load average of 20 to
+25, or 30 to 44 for the bound and I/O rows.
 
 .. list-table::
    :header-rows: 1
@@ -483,14 +487,14 @@ agent invariants and the ``prove`` task, and 30 to 44 for the bound and I/O rows
      - ``make formal``
      - 18 cycles from reset
      - pass
-     - 31 min 30 s for the target with the agent invariants, before the I/O master and
-       the progress properties joined it
+     - 11 min 55 s (6 min 25 s of CPU time), and 11 min 57 s for the target, which
+       ran ``make formal JOBS=2`` under a load average of 18 to 20
    * - Verilator run of the harness, concurrent assertions
      - ``make formal``
      - 200,000 cycles each, seeds 1 and 2, the second half with I/O bursts
-     - pass, longest completion 81 cycles, longest wait for a grant 93 cycles
-       (259 cycles with I/O bursts in flight), every phase within its limit, about
-       2,300 I/O reads and 2,100 I/O writes each, longest I/O burst 358 cycles
+     - pass, longest completion 83 cycles, longest wait for a grant 102 cycles
+       (233 cycles with I/O bursts in flight), every phase within its limit, about
+       2,350 I/O reads and 2,150 I/O writes each, longest I/O burst 322 cycles
      - beside the ``bmc`` task
    * - ``cover_chain`` task
      - ``make formal-deep``
@@ -504,42 +508,130 @@ agent invariants and the ``prove`` task, and 30 to 44 for the bound and I/O rows
        ``granted_retry`` at 18, ``snoop_done`` and ``chain_done`` at 23, then stopped
        in step 23
      - stopped after 47 min
-   * - ``deep`` task, the six properties, abc bmc3
+   * - ``deep`` task, the six properties, smtbmc with bitwuzla
      - ``make formal-deep``
      - 32 cycles from reset
-     - fail, not finished, steps 0 to 20 passed, then stopped in step 21
-     - 35 min to step 20, of which 9 min for step 19 and 23 min for step 20
+     - fail, not finished, steps 0 to 26 passed, then stopped in step 27
+     - 70 min for steps 0 to 26 after 7 min of front end, and 9 min of step 27
+       (38 min of CPU time in all), run with sby on its own
    * - ``prove`` task, k = 4
      - ``make formal-prove``
      - unbounded
      - fail, induction step (``i_req_outstanding``)
      - 5 min 10 s
 
-The I/O master and the progress properties raised the CPU time of the ``bmc`` task by
-a third to a half. Without them the task took 12 min 51 s (3 min 25 s of CPU time) in a
-run beside a run with them, which took 14 min 50 s (5 min 1 s of CPU time), and
-3 min 21 s (3 min 3 s of CPU time) right after the last ``make formal`` in the table,
-under the same load. On a nearly idle machine the task without them took 2 min 2 s
-(2 min 8 s of CPU time), and the task with them was not timed there.
-
 Inclusion, one active tracker per line, the absence of error reports and the
-fairness of the harness are proved from reset to 18 cycles with the invariants, and
-to 21 cycles (steps 0 to 20) without them. The ``deep`` task runs abc bmc3 on the
-same flattened model that smtbmc took before. With smtbmc, steps 0 to 19 took 25
-minutes and step 20, in a run of its own, 52 minutes. With abc bmc3, steps 0 to 20
-took 35 minutes in one run, but each step took about 2.5 times as long as the one
-before (9 minutes for step 19, 23 for step 20), so the proof was stopped in step 21.
-The depth at which the cover tasks reach every listed event is 29 cycles (step 28),
-and the target depth of 32 cycles is out of reach on this machine with either
-engine. The
-Verilator runs issue about 43,000 requests, 8,700 snoops and 15,700 retries each and
-reach every cover event hundreds of times, and a run fails if an event is never
+fairness of the harness are proved from reset to 18 cycles with the invariants, and to
+27 cycles (steps 0 to 26) without them. That covers the steps at which ``snoop_done``
+and ``chain_done`` are first reached (23) but not those of ``back_invalidation`` (27)
+and ``atomic_done`` (28), and the depth of 32 cycles was not reached. The ``deep`` task
+ran under a load average of 31 to 38 up to about step 22 and of 14 to 20 after it. Steps 0 to
+12 took 5 min together and steps 13 to 18 between 24 s and 95 s each. The later steps
+took the times below, and step 27 was stopped after 8 min 46 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - 19
+     - 20
+     - 21
+     - 22
+     - 23
+     - 24
+     - 25
+     - 26
+   * - Time
+     - 3 min 20 s
+     - 6 min 39 s
+     - 10 min 14 s
+     - 6 min 36 s
+     - 5 min 25 s
+     - 7 min 21 s
+     - 8 min 33 s
+     - 10 min 21 s
+
+With abc bmc3 an earlier version of the task, before the agents waited for their
+CompAck, passed steps 0 to 20 in 35 minutes under a load average of
+20 to 26, but each step took about 2.5 times as long as the one before (9 minutes for
+step 19, 23 for step 20). A run of abc bmc3 with the Glucose solver after ``orpos``,
+beside the bitwuzla run, took 4 min 14 s for step 17 alone and was stopped there.
+With bitwuzla the step times grew more slowly after step 21, partly because the load
+fell.
+The Verilator runs issue about 40,000 requests, 8,200 snoops and 16,500 retries each
+and reach every cover event at least 80 times, and a run fails if an event is never
 reached.
 
 The completion bound (256 cycles) and the grant bound (128 cycles) lie far beyond
 every proof depth, so no bounded proof can violate them. The grant bound of the
 specification for the other builds is larger, because it scales with the aging
 threshold of 64 cycles and the longest tracker hold time.
+
+Proof time
+~~~~~~~~~~
+
+The ``bmc`` task checks 252 assertions: the six properties, the four progress
+properties that 18 cycles can break, 99 invariants of the harness and 143 of the RTL.
+The Yosys front end (read_slang, prep and the SMT-LIBv2 model) took 82 s of it at a
+load average of 4. With yices, steps 0 to 12 took 3.5 min together, and from step 13
+on each step took several times as long as the one before. The engines were compared
+on the whole task, side by side, from a load average of 4 that rose to 31 within
+15 minutes. The times of the abc rows count only the engine, not the front end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - Result
+     - Wall-clock time
+     - CPU time
+   * - smtbmc, yices (the task as it was)
+     - not finished, stopped in step 17, the last, which had run for 18 min
+     - over 91 min
+     - 23 min 28 s in yices alone
+   * - smtbmc, bitwuzla
+     - pass
+     - 38 min 37 s
+     - 7 min 12 s
+   * - smtbmc, boolector
+     - stopped in step 8, when yices was in step 13
+     - 6 min
+     - not measured
+   * - abc bmc3 on the flattened AIGER model
+     - stopped in step 12, steps 0 to 11 in 9 min 26 s
+     - 11 min
+     - not measured
+   * - abc bmc3 after ``orpos``, which joins the 252 outputs into one
+     - stopped in step 13, steps 0 to 12 in 6 min 52 s
+     - 13 min
+     - not measured
+   * - smtbmc, bitwuzla, without the check of the assumptions at each step
+     - pass
+     - 17 min 3 s, under a load average of 31 falling to 17
+     - 6 min 6 s
+
+Yices took 6 min for step 13, 12 min for step 14, 29 min for step 15 and 22 min for
+step 16 under that load. Without the assumption checks, bitwuzla took 48 s to 108 s
+for each of steps 13 to 17. Boolector ran behind yices from the first steps. Abc bmc3
+solves each output of the model on its own, and it stayed behind smtbmc with yices
+with the 252 outputs and also with them joined into one.
+
+Before every step smtbmc also checks that the assumptions can be met. The harness
+assumes only its reset sequence, and Yosys adds one assumption on the clock level, so
+this check can never fail. Bitwuzla spent about a fifth of its time on it (40 s to
+2 min a step from step 13), and the ``bmc`` and ``deep`` tasks skip it
+(``--nopresat``). The cover tasks still show that the traces reach the events.
+
+A split of the task was also tried, with the ten properties, the harness invariants
+and the RTL invariants as three tasks of 18 cycles each, run in parallel. Together they
+checked the same 252 assertions. In ``make formal`` with four jobs they passed in
+16 min 49 s, 23 min 36 s and 16 min 1 s, and the target took 23 min 39 s under a load
+average of 31 falling to 27. Their CPU times were 3 min 12 s, 5 min 10 s and 3 min 3 s,
+together almost twice the 6 min 6 s of the one task, while the longest of them saved
+less than a minute. Each task builds its own model, and a single task assumes at every
+step the assertions proved at the steps before, so the invariants help the properties.
+The split was not kept. The harness carries no data payloads and no payload bit reaches
+the model, so no bits were left to remove.
 
 Progress property results
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -48,7 +48,7 @@ multiclock off
 smt: smtbmc yices
 # The only assumptions are the reset sequence and the clock level that Yosys adds, which
 # can always be met, so their check at each step is skipped. With bitwuzla that check took
-# about a quarter of the solver time.
+# about a fifth of the solver time.
 bmc: smtbmc --nopresat bitwuzla
 deep: smtbmc --nopresat bitwuzla
 

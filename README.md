@@ -99,7 +99,7 @@ All units of the requirements are built.
 | `make regress` | the random tests of both builds (names starting with `random`, at the top and in the unit benches, and `long_reset`) on 20 seeds each from seed 101 (`REGRESS_SEEDS`, `REGRESS_FIRST`), with `JOBS` runs at a time, in build/regress; prints one line per test with its failing seeds, then each failing run with its first error, the totals and the wall time, and keeps them in build/regress/summary.txt (not part of CI) |
 | `make coverage` | merges the coverage data of the last full `make test` (running the test plan first if there is none for the current source), and reports the RTL's lines and branches per file against a goal of 90% and every cover point |
 | `make formal` | SymbiYosys bounded proof of the properties, progress properties and invariants to 18 cycles on the formal build with the I/O master sending, and the same checks as concurrent assertions in a random Verilator run of the proof harness |
-| `make formal-deep` | the cover tasks of the proof harness and the proof of the properties to 32 cycles with abc bmc3, which take too long for CI (not part of CI) |
+| `make formal-deep` | the cover tasks of the proof harness and the proof of the properties to 32 cycles with bitwuzla, which take too long for CI (not part of CI) |
 | `make formal-prove` | k-induction of one active tracker per line with the invariants; it fails its induction step (not part of CI) |
 | `make formal-bounds` | k-induction of each progress property of the completion and grant bounds alone, and the cover events of the I/O master (not part of CI) |
 | `make mutants` | the mutation table in dv/mutants.tsv; each mutant is applied to a copy, built in the bench of its catching test with the flags of `make test` under ccache, and run against that test; the catching tests must have passed in a `make test` of the current source |
@@ -176,6 +176,14 @@ most of it the 18-cycle `bmc` task with the agent invariants, the I/O master and
 progress properties. The CPU time of the run, about 107 minutes, would take well past
 the aim on two cores. In the mutants step M21 took 28 s, in line with most other
 mutants, while M23 and M27, which compile their whole bench, took 493 s and 511 s.
+
+The 18-cycle proof of the formal step now runs with bitwuzla in place of yices and
+skips the check of its reset assumption at each step. `make formal JOBS=2` on the
+sources of that change passed in 717 s of wall-clock time (468 s of CPU time) under a
+load average of 18 to 20, and its `bmc` task took 715 s (385 s of CPU time). The yices
+task it replaces had not finished after 90 minutes on the same machine, started at a
+load average of 4 that rose to 31, with its last step still running. Only the formal
+step was rerun, not the whole of `.ci/run` (doc/verification.rst, Proof time).
 
 The mutant builds were then repeated as the mutants step runs them, from a copy of the
 ccache of a CI run of the current sources, in the same environment and at a load average
@@ -266,10 +274,9 @@ the proof harness run in Verilator for two seeds (doc/verification.rst). Its run
 with every addition of this release is given with the CI step times above. Of
 `make formal-deep`, the chain cover task passes and reaches a chained request running
 at step 23, while the cover task was stopped unfinished. The proof to 32 cycles, run
-with abc bmc3 on the model before the agent invariants and the I/O master joined the
-harness, passed steps 0 to 20 in 35 minutes under a load average of 20 to 26 and was
-stopped in step 21, so it fails. Step 19 took 9 minutes and step 20 took 23, so the
-remaining eleven steps are out of reach on this machine.
+on its own with smtbmc and bitwuzla, passed steps 0 to 26 in 70 minutes
+under a load average of 14 to 38 and was stopped in step 27, so it fails. Steps 19 to 26
+took between 3 and 11 minutes each, where abc bmc3 had needed 23 minutes for step 20.
 `make formal-prove` (k-induction with k = 4) fails its induction step on CompData from
 memory reads and snooped owners that no invariant yet ties to its tracker, so neither
 one active tracker per line nor inclusion is proved unbounded. The tasks of
@@ -699,8 +706,8 @@ items for `make test`.
   no invariant yet ties to its tracker, and the executing tracker without the pin of its
   SF way is still open behind it. Inclusion has no induction invariants over the SF and
   the agents' MOESI states yet. The properties are proved to 18 cycles with the
-  invariants (`make formal`) and to 21 cycles without them (`make formal-deep` with abc
-  bmc3, stopped in step 21 of 32), short of the cover events at steps 23 to 28. Of the progress properties that make up the completion and grant bounds, only
+  invariants (`make formal`) and to 27 cycles without them (`make formal-deep` with
+  bitwuzla, stopped in step 27 of 32), short of the cover events at steps 27 and 28. Of the progress properties that make up the completion and grant bounds, only
   the pass bound is proved by k-induction (`make formal-bounds`). The others fail their
   induction step, and six of them have limits that no bounded proof reaches, so only the
   Verilator runs of the proof harness check them. The harness leaves the APB port idle,
