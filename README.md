@@ -120,7 +120,7 @@ and memory AR with the home's free-tracker count, limited to a window by
 binary run by hand writes `coverage.dat` into the current directory unless it is given
 `+verilator+coverage+file+`, so failures are rerun through `make test`, which keeps logs
 and coverage data in build/test.
-Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, ccache (`.ci/run` installs it), rumur 2025.02 (`make model` only, `apt-get install rumur`), the OpenROAD flow scripts for `make synth` and `make pnr`, and Icarus Verilog 13 for `make gls-x`.
+Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, SymbiYosys with yices and bitwuzla, ccache (`.ci/run` installs it), rumur 2025.02 (`make model` only, `apt-get install rumur`), the OpenROAD flow scripts for `make synth` and `make pnr`, and Icarus Verilog 13 for `make gls-x`.
 
 ### Continuous integration
 
