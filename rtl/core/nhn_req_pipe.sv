@@ -658,6 +658,12 @@ module nhn_req_pipe
   `NHN_ASSERT_NEVER(a_pipe_reent_kind,
                     reent_valid_i && !(reent_kind_i inside {PIPE_WAKE, PIPE_REPLAY}))
 
+  // a forwarding snoop at P4 leaves the read to its tracker, which waits for CompAck
+  `NHN_INVARIANT(i_p4_fwd, !p4_execute || (p4_act_q.snp_fwd == '0) ||
+                 (p4_act_q.has_trk && p4_act_q.snp_valid && p4_act_q.mem_read_if_no_fwd &&
+                  !p4_act_q.mem_read && p4_act_q.wait_ack && !p4_act_q.need_dbuf &&
+                  ((p4_act_q.snp_fwd & ~p4_act_q.snp_targets) == '0)))
+
   for (genvar older = 2; older <= Stages; older++) begin : g_interlock
     for (genvar younger = 1; younger < older; younger++) begin : g_pair
       `NHN_INVARIANT(a_pipe_same_set,

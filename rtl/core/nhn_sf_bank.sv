@@ -142,6 +142,24 @@ module nhn_sf_bank
   `NHN_ASSERT_NEVER(a_sf_bank_overflow, push && buf_full && !pop)
   `NHN_ASSERT_NEVER(a_sf_bank_init_traffic, init_i && (rd_i || wr_i))
 
+`ifdef NHN_INVARIANTS
+  // the valid bits mark the entries from the head, as many as the count
+  logic [WbufDepth-1:0] buf_live;
+
+  always_comb begin
+    automatic logic [WbufPtrW-1:0] ptr = head_q;
+    buf_live = '0;
+    for (int k = 0; k < WbufDepth; k++) begin
+      if (k < int'(count_q)) begin
+        buf_live[ptr] = 1'b1;
+      end
+      ptr = next_ptr(ptr);
+    end
+  end
+
+  `NHN_INVARIANT(i_sf_bank_count, (32'(count_q) <= WbufDepth) && (buf_valid_q == buf_live))
+`endif
+
   for (genvar entry = 0; entry < WbufDepth; entry++) begin : g_check
     `NHN_ASSERT_NEVER(a_sf_bank_read_pending,
                       rd_i && buf_valid_q[entry] && (buf_row_q[entry] == rd_row_i))

@@ -683,5 +683,34 @@ module nhn_tracker_entry
                  work_q.wdone_send))
   `NHN_INVARIANT(i_atomic_steps, $countones(
                  {work_q.merging, work_q.alu_wait, work_q.cdata_send}) <= 1)
+  `NHN_INVARIANT(i_copy_work, !copy_back || refused_q || !(work_q.snp_wait || work_q.snp_send ||
+                 work_q.ar_check || work_q.ar_send || work_q.rd_wait || work_q.ack_wait ||
+                 work_q.comp_send))
+  `NHN_INVARIANT(i_read_work, !(work_q.ar_check || work_q.ar_send || work_q.rd_wait) ||
+                 (!evict_q && !refused_q && !work_q.comp_send &&
+                  (req_q.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE} ||
+                   home_op)))
+  `NHN_INVARIANT(i_read_steps, !(work_q.ar_check && (work_q.ar_send || work_q.rd_wait)) &&
+                 !(work_q.ar_send && work_q.rd_wait))
+  `NHN_INVARIANT(i_snp_steps, !work_q.snp_send || work_q.snp_wait)
+  `NHN_INVARIANT(i_buffer_steps, !(work_q.buf_want && buf_held_q) &&
+                 !(merge_op && work_q.rd_wait && !buf_held_q))
+  `NHN_INVARIANT(i_line_steps, !(work_q.alu_wait || work_q.cdata_send || work_q.wdone_send) ||
+                 !(work_q.snp_wait || work_q.snp_send || work_q.ar_check || work_q.ar_send ||
+                   work_q.rd_wait || work_q.buf_want || data_pending))
+  `NHN_INVARIANT(i_ack_work, !work_q.ack_wait || (agent_src && !refused_q && (req_q.opcode inside
+                 {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE})))
+
+`ifdef NHN_INVARIANTS
+  // a refused tracker has only its Comp left
+  trk_work_t work_refused;
+
+  always_comb begin
+    work_refused           = work_q;
+    work_refused.comp_send = 1'b0;
+  end
+
+  `NHN_INVARIANT(i_refused_work, !refused_q || (work_refused == '0))
+`endif
 
 endmodule
