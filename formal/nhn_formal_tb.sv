@@ -910,6 +910,9 @@ module nhn_formal_tb
     `NHN_INVARIANT(i_stage_phase, stage_phase_ok[s])
     `NHN_INVARIANT(i_stage_line, line_ok)
     `NHN_INVARIANT(i_walk_untracked, walk_ok)
+    `NHN_INVARIANT(i_stage_trackerless, !stage_valid[s] || stage_has_trk[s] ||
+                   (stage_kind[s] == PIPE_WALK) || (stage_new[s] &&
+                   (u_top.u_req_pipe.stage_req_q[s].opcode == REQ_EVICT)))
     `NHN_INVARIANT(i_new_no_successor, fresh_ok)
     `NHN_INVARIANT(i_reentry_alone, reentry_ok)
   end
@@ -953,6 +956,26 @@ module nhn_formal_tb
       end
     end
   end
+
+  // The one set is held by the RAM, or by the write buffer while a posted write waits. P2 reads
+  // it as the posted writes left it, because the interlock keeps other passes of the set out.
+  sf_set_words_t sf_stored;
+  logic          sf_buffered;
+
+  for (genvar w = 0; w < SfWays; w++) begin : g_sf_stored
+    assign sf_stored[w] =
+        u_top.u_req_pipe.u_sf_array.g_bank[0].u_bank.g_way[w].u_ram.g_flops.mem_q[0];
+  end
+
+  assign sf_buffered = (u_top.u_req_pipe.u_sf_array.g_bank[0].u_bank.count_q != '0);
+
+  `NHN_INVARIANT(i_sf_stored, !u_top.init_done ||
+                 ((u_top.u_req_pipe.u_sf_array.g_bank[0].u_bank.count_q <= 1) &&
+                  (sf_buffered ? (u_top.u_req_pipe.u_sf_array.g_bank[0].u_bank.buf_words_q[
+                   u_top.u_req_pipe.u_sf_array.g_bank[0].u_bank.head_q] == sf_q) :
+                   (sf_stored == sf_q))))
+  `NHN_INVARIANT(i_read_p2, !stage_valid[2] || (stage_kind[2] == PIPE_WALK) ||
+                 (u_top.u_req_pipe.p2_words == sf_q))
 
   `NHN_INVARIANT(i_chain_line, chain_off_line == '0)
   `NHN_INVARIANT(
@@ -1002,6 +1025,7 @@ module nhn_formal_tb
   place_count_t [NumAgents-1:0][NumLines-1:0]  queued_places;
   logic                                        places_named;
   trk_mask_t    [NumAgents-1:0]                ack_buffered;
+  agent_mask_t                                 queued_named;
   agent_mask_t                                 pend_matched;
   logic         [NumAgents-1:0][RspQueueDepth-1:0] dbid_live;
   trk_t         [NumAgents-1:0][RspQueueDepth-1:0] dbid_trk;
@@ -1031,6 +1055,7 @@ module nhn_formal_tb
       automatic int ptr;
       queued_places[a] = '0;
       ack_buffered[a] = '0;
+      queued_named[a] = 1'b1;
 
       ptr = int'(u_top.u_rsp_out.g_port[a].u_port.u_trk_queue.rd_ptr_q);
       for (int k = 0; k < RspQueueDepth; k++) begin
@@ -1039,6 +1064,11 @@ module nhn_formal_tb
             (flit.opcode == RSPO_COMP_DBID);
         dbid_trk[a][k] = flit.trk;
         dbid_txn[a][k] = flit.txn_id;
+        if ((k < int'(u_top.u_rsp_out.g_port[a].u_port.u_trk_queue.count_q)) &&
+            ((int'(flit.txn_id) >= NumLines) ||
+             !(flit.opcode inside {RSPO_COMP, RSPO_COMP_DBID}))) begin
+          queued_named[a] = 1'b0;
+        end
         if ((k < int'(u_top.u_rsp_out.g_port[a].u_port.u_trk_queue.count_q)) &&
             (int'(flit.txn_id) < NumLines) &&
             ((flit.opcode == RSPO_COMP) || ((flit.opcode == RSPO_COMP_DBID) &&
@@ -1052,6 +1082,10 @@ module nhn_formal_tb
       for (int k = 0; k < ReqCredits; k++) begin
         automatic rspo_flit_t flit = u_top.u_rsp_out.g_port[a].u_port.u_evict_queue.mem_q[ptr];
         if ((k < int'(u_top.u_rsp_out.g_port[a].u_port.u_evict_queue.count_q)) &&
+            ((int'(flit.txn_id) >= NumLines) || (flit.opcode != RSPO_COMP))) begin
+          queued_named[a] = 1'b0;
+        end
+        if ((k < int'(u_top.u_rsp_out.g_port[a].u_port.u_evict_queue.count_q)) &&
             (int'(flit.txn_id) < NumLines)) begin
           queued_places[a][flit.txn_id] = queued_places[a][flit.txn_id] + place_count_t'(1);
         end
@@ -1062,10 +1096,32 @@ module nhn_formal_tb
       for (int k = 0; k < RspQueueDepth; k++) begin
         automatic rspo_flit_t flit = u_top.u_rsp_out.g_port[a].u_port.u_retry_queue.mem_q[ptr];
         if ((k < int'(u_top.u_rsp_out.g_port[a].u_port.u_retry_queue.count_q)) &&
+            (int'(flit.txn_id) >= NumLines)) begin
+          queued_named[a] = 1'b0;
+        end
+        if ((k < int'(u_top.u_rsp_out.g_port[a].u_port.u_retry_queue.count_q)) &&
             (int'(flit.txn_id) < NumLines)) begin
           queued_places[a][flit.txn_id] = queued_places[a][flit.txn_id] + place_count_t'(1);
         end
+        if ((k < int'(u_top.u_rsp_out.g_port[a].u_port.u_retry_queue.count_q)) &&
+            (flit.opcode != RSPO_RETRY_ACK)) begin
+          queued_named[a] = 1'b0;
+        end
         ptr = (ptr == RspQueueDepth - 1) ? 0 : ptr + 1;
+      end
+
+      ptr = int'(u_top.u_rsp_out.g_port[a].u_port.u_grant_queue.rd_ptr_q);
+      for (int k = 0; k < RspQueueDepth; k++) begin
+        automatic rspo_flit_t flit = u_top.u_rsp_out.g_port[a].u_port.u_grant_queue.mem_q[ptr];
+        if ((k < int'(u_top.u_rsp_out.g_port[a].u_port.u_grant_queue.count_q)) &&
+            (flit.opcode != RSPO_CREDIT_GRANT)) begin
+          queued_named[a] = 1'b0;
+        end
+        ptr = (ptr == RspQueueDepth - 1) ? 0 : ptr + 1;
+      end
+      if (u_top.u_rsp_out.grant_push_q[a] &&
+          (u_top.u_rsp_out.grant_flit_q.opcode != RSPO_CREDIT_GRANT)) begin
+        queued_named[a] = 1'b0;
       end
 
       ptr = int'(u_top.u_rsp_in.g_agent[a].u_buffer.rd_ptr_q);
@@ -1073,7 +1129,14 @@ module nhn_formal_tb
         automatic rspi_flit_t flit = u_top.u_rsp_in.g_agent[a].u_buffer.mem_q[ptr];
         if ((k < int'(u_top.u_rsp_in.g_agent[a].u_buffer.count_q)) &&
             (flit.opcode == RSPI_COMP_ACK)) begin
+          if (ack_buffered[a][flit.trk]) begin
+            queued_named[a] = 1'b0;
+          end
           ack_buffered[a][flit.trk] = 1'b1;
+        end
+        if ((k < int'(u_top.u_rsp_in.g_agent[a].u_buffer.count_q)) &&
+            !(flit.opcode inside {RSPI_SNP_RESP, RSPI_COMP_ACK})) begin
+          queued_named[a] = 1'b0;
         end
         ptr = (ptr == RspInCredits - 1) ? 0 : ptr + 1;
       end
@@ -1100,6 +1163,7 @@ module nhn_formal_tb
     end
 
     `NHN_INVARIANT(i_pend_queued, pend_matched[a])
+    `NHN_INVARIANT(i_queued_named, queued_named[a])
   end
 
   // places at the home: slots, passes, trackers, the atomic CompData engine, the RetryAck
@@ -1200,6 +1264,46 @@ module nhn_formal_tb
 
   `NHN_INVARIANT(i_req_named, places_named)
 
+  // the RetryAck register reads the freed slot of the retried agent request
+  logic retry_slot_ok;
+
+  always_comb begin
+    automatic int   slot = int'(u_top.u_ingress.u_retry.slot_q);
+    automatic req_t req = u_top.u_ingress.u_slots.slot_req_q[slot];
+    retry_slot_ok = !u_top.u_ingress.u_retry.fire_q ||
+        ((slot < AgentSlots) && (int'(u_top.u_ingress.u_retry.gnt_q) == (1 << slot)) &&
+         !u_top.u_ingress.u_slots.slot_valid_q[slot] && model_txn(req) &&
+         (int'(req.src) == slot / ReqCredits) &&
+         (out_op_q[slot/ReqCredits][req.txn_id] == req.opcode));
+  end
+
+  `NHN_INVARIANT(i_retry_slot, retry_slot_ok)
+
+  // a tracker-less Evict in the pipeline keeps its ingress slot, which counts as its place
+  for (genvar s = 1; s <= Stages; s++) begin : g_evict_slot
+    logic   evict_pass;
+    req_t   req;
+    int     slot;
+
+    assign req = u_top.u_req_pipe.stage_req_q[s];
+    assign evict_pass = stage_new[s] && !stage_has_trk[s] && (req.opcode == REQ_EVICT);
+    assign slot = int'(req.src) * ReqCredits + int'(u_top.u_req_pipe.stage_slot_q[s]);
+
+    `NHN_INVARIANT(i_evict_slot, !evict_pass ||
+                   ((int'(req.src) < NumAgents) &&
+                    (int'(u_top.u_req_pipe.stage_slot_q[s]) < ReqCredits) &&
+                    u_top.u_ingress.u_slots.slot_valid_q[slot] &&
+                    u_top.u_ingress.u_slots.slot_wait_q[slot] &&
+                    (u_top.u_ingress.u_slots.slot_req_q[slot] == req)))
+  end
+
+  // a pass carries its tracker's request
+  for (genvar s = 2; s <= Stages; s++) begin : g_stage_req
+    `NHN_INVARIANT(i_stage_req,
+                   !(stage_valid[s] && stage_has_trk[s] && (trk_phase[stage_trk[s]] == TRK_PASS)) ||
+                   (u_top.u_req_pipe.stage_req_q[s] == trk_req[stage_trk[s]]))
+  end
+
   // Line data and operands on their way to the home, counted at their last beat: in an agent
   // model, the DAT_IN buffers, the buffer stage or the done register. A CompDBIDResp not yet
   // received stands for the data it asks for. Each belongs to an executing tracker that still
@@ -1291,6 +1395,79 @@ module nhn_formal_tb
     end
   end
 
+  // a CopyCancel is a single flit, because the buffer stage acts on it whatever its last bit
+  logic cancels_last;
+
+  always_comb begin
+    cancels_last = !(u_top.u_data_path.buf_valid_q &&
+                     (u_top.u_data_path.buf_op_q == DATI_COPY_CANCEL) &&
+                     !u_top.u_data_path.buf_last_q);
+    for (int a = 0; a < NumAgents; a++) begin
+      for (int k = 0; k < DatInCredits; k++) begin
+        if (dat_in_live[a][k] && (dat_in_entry[a][k].opcode == DATI_COPY_CANCEL) &&
+            !dat_in_entry[a][k].last) begin
+          cancels_last = 1'b0;
+        end
+      end
+      for (int l = 0; l < NumLines; l++) begin
+        if (cb_q[a][l] && (cb_flit_q[a][l].opcode == DATI_COPY_CANCEL) &&
+            !cb_flit_q[a][l].last) begin
+          cancels_last = 1'b0;
+        end
+      end
+    end
+  end
+
+  `NHN_INVARIANT(i_cancel_last, cancels_last)
+
+  // At most one agent owns a line (E, M or O, in its cache or in the copy-back buffer that
+  // answers snoops). While line data is on its way to an executing tracker, no agent that its
+  // snoop has still to reach owns the line, so the tracker gets one data message.
+  logic [NumAgents-1:0][NumLines-1:0] owner;
+  logic                               owners_one;
+  logic                               owned_data_one;
+
+  always_comb begin
+    owners_one = 1'b1;
+    for (int a = 0; a < NumAgents; a++) begin
+      for (int l = 0; l < NumLines; l++) begin
+        if (!(cache_q[a][l] inside {CS_I, CS_S, CS_E, CS_O, CS_M}) ||
+            !(copy_q[a][l] inside {CS_I, CS_S, CS_E, CS_O, CS_M})) begin
+          owners_one = 1'b0;
+        end
+      end
+    end
+    for (int l = 0; l < NumLines; l++) begin
+      automatic int owners = 0;
+      for (int a = 0; a < NumAgents; a++) begin
+        automatic logic from_copy = out_q[a][l] &&
+            (out_op_q[a][l] inside {REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL});
+        owner[a][l] = (cache_q[a][l] inside {CS_E, CS_M, CS_O}) ||
+            (from_copy && (copy_q[a][l] inside {CS_E, CS_M, CS_O}));
+        owners = owners + int'(owner[a][l]);
+      end
+      if (owners > 1) begin
+        owners_one = 1'b0;
+      end
+    end
+
+    owned_data_one = 1'b1;
+    for (int t = 0; t < NumTrackers; t++) begin
+      automatic lsel_t sel = lsel_t'(trk_line[t] - line_t'(1));
+      for (int a = 0; a < NumAgents; a++) begin
+        automatic logic unsent = u_top.u_snoop.issue_q[t][a] ||
+            (u_top.u_snoop.held_valid[a] && (u_top.u_snoop.held_trk[a] == trk_t'(t)));
+        if ((data_msgs[t] != '0) && unsent && (trk_line[t] >= line_t'(1)) &&
+            (trk_line[t] <= line_t'(NumLines)) && owner[a][sel]) begin
+          owned_data_one = 1'b0;
+        end
+      end
+    end
+  end
+
+  `NHN_INVARIANT(i_owners_one, owners_one)
+  `NHN_INVARIANT(i_owned_data_one, owned_data_one)
+
   for (genvar t = 0; t < NumTrackers; t++) begin : g_data_owed
     trk_work_t work;
 
@@ -1358,14 +1535,24 @@ module nhn_formal_tb
         if (dbid_live[a][k] && !((trk_phase[dbid_trk[a][k]] == TRK_EXEC) &&
                                  !trk_dbid_send[dbid_trk[a][k]] &&
                                  (trk_req[dbid_trk[a][k]].src == src_t'(a)) &&
-                                 (trk_req[dbid_trk[a][k]].txn_id == dbid_txn[a][k]))) begin
+                                 (trk_req[dbid_trk[a][k]].txn_id == dbid_txn[a][k]) &&
+                                 (int'(dbid_txn[a][k]) < NumLines) &&
+                                 (trk_req[dbid_trk[a][k]].opcode ==
+                                  out_op_q[a][lsel_t'(dbid_txn[a][k])]) &&
+                                 ((trk_req[dbid_trk[a][k]].opcode inside
+                                   {REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL}) ||
+                                  is_atomic(trk_req[dbid_trk[a][k]].opcode)))) begin
           copy_named = 1'b0;
         end
       end
       for (int l = 0; l < NumLines; l++) begin
         if (cb_q[a][l] && !((trk_phase[cb_flit_q[a][l].trk] == TRK_EXEC) &&
                             (trk_req[cb_flit_q[a][l].trk].src == src_t'(a)) &&
-                            (trk_req[cb_flit_q[a][l].trk].txn_id == txn_t'(l)))) begin
+                            (trk_req[cb_flit_q[a][l].trk].txn_id == txn_t'(l)) &&
+                            ((cb_flit_q[a][l].opcode == DATI_ATOMIC_DATA) ?
+                             is_atomic(trk_req[cb_flit_q[a][l].trk].opcode) :
+                             (trk_req[cb_flit_q[a][l].trk].opcode inside
+                              {REQ_WRITE_BACK_FULL, REQ_WRITE_CLEAN_FULL})))) begin
           copy_named = 1'b0;
         end
       end
@@ -1380,6 +1567,8 @@ module nhn_formal_tb
   // or already collected.
   logic [NumAgents-1:0][NumTrackers-1:0] rsp_buffered;
   logic [NumAgents-1:0][NumTrackers-1:0] rsp_home_buffered;
+  logic [NumAgents-1:0][NumTrackers-1:0] rsp_fwd_buffered;
+  agent_mask_t                           rsp_twice;
   logic                                  snoops_placed;
   logic                                  snoops_owned;
 
@@ -1388,12 +1577,16 @@ module nhn_formal_tb
       automatic int ptr = int'(u_top.u_rsp_in.g_agent[a].u_buffer.rd_ptr_q);
       rsp_buffered[a] = '0;
       rsp_home_buffered[a] = '0;
+      rsp_fwd_buffered[a] = '0;
+      rsp_twice[a] = 1'b0;
       for (int k = 0; k < RspInCredits; k++) begin
         automatic rspi_flit_t flit = u_top.u_rsp_in.g_agent[a].u_buffer.mem_q[ptr];
         if ((k < int'(u_top.u_rsp_in.g_agent[a].u_buffer.count_q)) &&
             (flit.opcode == RSPI_SNP_RESP)) begin
+          rsp_twice[a] = rsp_twice[a] || rsp_buffered[a][flit.trk];
           rsp_buffered[a][flit.trk] = 1'b1;
           rsp_home_buffered[a][flit.trk] = flit.data_home;
+          rsp_fwd_buffered[a][flit.trk] = flit.fwded;
         end
         ptr = (ptr == RspInCredits - 1) ? 0 : ptr + 1;
       end
@@ -1401,7 +1594,7 @@ module nhn_formal_tb
   end
 
   always_comb begin
-    snoops_placed = 1'b1;
+    snoops_placed = (rsp_twice == '0);
     snoops_owned  = 1'b1;
     for (int t = 0; t < NumTrackers; t++) begin
       automatic logic collecting = (u_top.u_snoop.answer_q[t] != '0) || u_top.u_snoop.done_q[t];
@@ -1474,6 +1667,225 @@ module nhn_formal_tb
   end
 
   `NHN_INVARIANT(i_alu_owned, alu_owned)
+
+  // Memory reads, counted once each: at P4, in the hold register, pending, in the AR register,
+  // in the memory model, as the last beat in the R buffer, or as the done pulse. A read belongs
+  // to its executing tracker, which waits for it, or at P4 to the tracker in its pass.
+  msg_count_t [NumTrackers-1:0] read_msgs;
+  trk_mask_t                    read_at_p4;
+  logic                         reads_known;
+
+  always_comb begin
+    automatic int ptr = int'(u_top.u_data_path.u_r_beats.rd_ptr_q);
+    read_msgs   = '0;
+    read_at_p4  = '0;
+    reads_known = (ar_count_q <= (MemPtrW + 1)'(NumTrackers)) &&
+        (!r_beat_q || (ar_count_q != '0)) &&
+        (!u_top.u_mem_port.p4_taken_q || (u_top.p4_ar_valid && u_top.u_mem_port.ar_valid_q &&
+                                          (u_top.u_mem_port.ar_trk_q == u_top.p4_ar_trk)));
+    if (u_top.p4_ar_valid) begin
+      read_at_p4[u_top.p4_ar_trk] = 1'b1;
+      if (!u_top.u_mem_port.p4_taken_q) begin
+        read_msgs[u_top.p4_ar_trk] = read_msgs[u_top.p4_ar_trk] + msg_count_t'(1);
+      end
+    end
+    if (u_top.u_mem_port.hold_valid_q) begin
+      read_msgs[u_top.u_mem_port.hold_trk_q] =
+          read_msgs[u_top.u_mem_port.hold_trk_q] + msg_count_t'(1);
+    end
+    if (u_top.u_mem_port.ar_valid_q) begin
+      read_msgs[u_top.u_mem_port.ar_trk_q] =
+          read_msgs[u_top.u_mem_port.ar_trk_q] + msg_count_t'(1);
+    end
+    for (int t = 0; t < NumTrackers; t++) begin
+      read_msgs[t] = read_msgs[t] + msg_count_t'(u_top.u_mem_port.pending_q[t]);
+    end
+    for (int k = 0; k < MemQueue; k++) begin
+      automatic logic [AxiIdW-1:0] id = ar_id_q[ar_head_q+MemPtrW'(k)];
+      if (k < int'(ar_count_q)) begin
+        if (int'(id) >= NumTrackers) begin
+          reads_known = 1'b0;
+        end else begin
+          read_msgs[id] = read_msgs[id] + msg_count_t'(1);
+        end
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      if ((k < int'(u_top.u_data_path.u_r_beats.count_q)) &&
+          u_top.u_data_path.u_r_beats.mem_q[ptr].last) begin
+        read_msgs[u_top.u_data_path.u_r_beats.mem_q[ptr].trk] =
+            read_msgs[u_top.u_data_path.u_r_beats.mem_q[ptr].trk] + msg_count_t'(1);
+      end
+      ptr = (ptr == 1) ? 0 : ptr + 1;
+    end
+    if (u_top.u_data_path.rd_done_q) begin
+      read_msgs[u_top.u_data_path.rd_done_trk_q] =
+          read_msgs[u_top.u_data_path.rd_done_trk_q] + msg_count_t'(1);
+    end
+  end
+
+  `NHN_INVARIANT(i_reads_known, reads_known)
+
+  // Forwarded data, counted at its last beat: owed by the snooped agent, in DAT_IN, in the
+  // forward stage or in the DAT_OUT register. It belongs to the executing tracker of its
+  // requester's request, which waits for the CompAck.
+  msg_count_t [NumTrackers-1:0] fwd_msgs;
+  logic                         fwds_named;
+
+  always_comb begin
+    fwd_msgs   = '0;
+    fwds_named = 1'b1;
+    for (int a = 0; a < NumAgents; a++) begin
+      for (int t = 0; t < NumTrackers; t++) begin
+        if (snp_dat_q[a][t] && (snp_dat_flit_q[a][t].opcode == DATI_FWD_DATA)) begin
+          fwd_msgs[t] = fwd_msgs[t] + msg_count_t'(1);
+          if ((src_t'(snp_dat_flit_q[a][t].fwd_agent) != trk_req[t].src) ||
+              (snp_dat_flit_q[a][t].fwd_txn_id != trk_req[t].txn_id)) begin
+            fwds_named = 1'b0;
+          end
+        end
+      end
+      for (int k = 0; k < DatInCredits; k++) begin
+        automatic dati_flit_t flit = dat_in_entry[a][k];
+        if (dat_in_live[a][k] && (flit.opcode == DATI_FWD_DATA) && flit.last) begin
+          fwd_msgs[flit.trk] = fwd_msgs[flit.trk] + msg_count_t'(1);
+          if ((src_t'(flit.fwd_agent) != trk_req[flit.trk].src) ||
+              (flit.fwd_txn_id != trk_req[flit.trk].txn_id)) begin
+            fwds_named = 1'b0;
+          end
+        end
+      end
+      if (u_top.u_data_path.out_valid_q[a] && u_top.u_data_path.out_flit_q[a].last &&
+          (u_top.u_data_path.out_flit_q[a].grant != CS_I)) begin
+        fwd_msgs[u_top.u_data_path.out_flit_q[a].trk] =
+            fwd_msgs[u_top.u_data_path.out_flit_q[a].trk] + msg_count_t'(1);
+        if ((src_t'(a) != trk_req[u_top.u_data_path.out_flit_q[a].trk].src) ||
+            (u_top.u_data_path.out_flit_q[a].txn_id !=
+             trk_req[u_top.u_data_path.out_flit_q[a].trk].txn_id)) begin
+          fwds_named = 1'b0;
+        end
+      end
+    end
+    if (u_top.u_data_path.fwd_valid_q && u_top.u_data_path.buf_last_q) begin
+      fwd_msgs[u_top.u_data_path.buf_trk_q] =
+          fwd_msgs[u_top.u_data_path.buf_trk_q] + msg_count_t'(1);
+      if ((src_t'(u_top.u_data_path.fwd_agent_q) != trk_req[u_top.u_data_path.buf_trk_q].src) ||
+          (u_top.u_data_path.fwd_txn_id_q != trk_req[u_top.u_data_path.buf_trk_q].txn_id)) begin
+        fwds_named = 1'b0;
+      end
+    end
+  end
+
+  `NHN_INVARIANT(i_fwds_named, fwds_named)
+
+  // Forwarding snoops not yet at the agent, still to be issued or held in the SNP port, name
+  // their tracker's request. Forwarded data is announced by a response with fwded in flight or
+  // already collected.
+  trk_mask_t                 fwd_issue;
+  trk_mask_t                 fwd_announced;
+  logic                      snoops_named;
+  snp_flit_t [NumAgents-1:0] held_flit;
+
+  for (genvar a = 0; a < NumAgents; a++) begin : g_held_flit
+    assign held_flit[a] = u_top.u_snoop.g_port[a].u_port.held_flit_q;
+  end
+
+  always_comb begin
+    fwd_issue = '0;
+    fwd_announced = '0;
+    snoops_named = 1'b1;
+    for (int t = 0; t < NumTrackers; t++) begin
+      fwd_announced[t] = u_top.u_snoop.sum_q[t].fwded;
+      // the agents forward on every SnpShared
+      if (((u_top.u_snoop.issue_q[t] & u_top.u_snoop.fwd_q[t]) != '0) ||
+          ((u_top.u_snoop.issue_q[t] != '0) && (u_top.u_snoop.op_q[t] == SNP_SHARED))) begin
+        fwd_issue[t] = 1'b1;
+      end
+      if (((u_top.u_snoop.issue_q[t] != '0) && (u_top.u_snoop.line_q[t] != trk_line[t])) ||
+          (fwd_issue[t] && ((src_t'(u_top.u_snoop.fwd_agent_q[t]) != trk_req[t].src) ||
+                            (u_top.u_snoop.fwd_txn_q[t] != trk_req[t].txn_id)))) begin
+        snoops_named = 1'b0;
+      end
+    end
+    for (int a = 0; a < NumAgents; a++) begin
+      automatic snp_flit_t held = held_flit[a];
+      if (u_top.u_snoop.held_valid[a]) begin
+        if (held.fwd || (held.opcode == SNP_SHARED)) begin
+          fwd_issue[held.trk] = 1'b1;
+        end
+        if ((held.line != trk_line[held.trk]) ||
+            (fwd_issue[held.trk] && ((src_t'(held.fwd_agent) != trk_req[held.trk].src) ||
+                                     (held.fwd_txn_id != trk_req[held.trk].txn_id)))) begin
+          snoops_named = 1'b0;
+        end
+      end
+      for (int t = 0; t < NumTrackers; t++) begin
+        if ((snp_rsp_q[a][t] && snp_rsp_flit_q[a][t].fwded) || rsp_fwd_buffered[a][t]) begin
+          fwd_announced[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  `NHN_INVARIANT(i_snoops_named, snoops_named)
+
+  // line data to a requester (memory data routed to the agent, forwarded data, an atomic's
+  // CompData) finds its request outstanding, its CompAck not yet sent and no other place of it
+  // at the home
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_line_data
+    trk_work_t work;
+    agent_t    agent;
+    lsel_t     sel;
+    logic      to_agent;
+    logic      awaited;
+
+    assign work = u_top.u_trackers.g_entry[t].u_entry.work_q;
+    assign agent = agent_t'(trk_req[t].src);
+    assign sel = lsel_t'(trk_req[t].txn_id);
+    assign to_agent = (int'(trk_req[t].src) < NumAgents) && !is_atomic(trk_req[t].opcode) &&
+        (trk_req[t].opcode != REQ_IO_WRITE_PARTIAL);
+    assign awaited = (trk_phase[t] == TRK_EXEC) && work.ack_wait && !trk_evict[t] &&
+        (int'(trk_req[t].src) < NumAgents) && (int'(trk_req[t].txn_id) < NumLines) &&
+        out_q[agent][sel] && !retried_q[agent][sel] && !ack_q[agent][sel] &&
+        !ack_buffered[agent][t] && (home_places[agent][sel] == '0);
+
+    `NHN_INVARIANT(i_read_one, read_msgs[t] <= msg_count_t'(1))
+    `NHN_INVARIANT(i_read_owned, read_at_p4[t] ?
+                   ((read_msgs[t] == msg_count_t'(1)) && (trk_phase[t] == TRK_PASS)) :
+                   ((read_msgs[t] == msg_count_t'(1)) == ((trk_phase[t] == TRK_EXEC) && work.rd_wait)))
+    `NHN_INVARIANT(i_fwd_one, fwd_msgs[t] + msg_count_t'(read_msgs[t] != '0) <= msg_count_t'(1))
+    `NHN_INVARIANT(i_fwd_owed, (fwd_msgs[t] == '0) || awaited)
+    `NHN_INVARIANT(i_read_awaited, !((trk_phase[t] == TRK_EXEC) && work.rd_wait && to_agent &&
+                   !(u_top.u_data_path.rd_done_q && (u_top.u_data_path.rd_done_trk_q == trk_t'(t)))) ||
+                   awaited)
+    `NHN_INVARIANT(i_fwd_no_read, (fwd_msgs[t] == '0) || (!work.rd_wait && !work.ar_send &&
+                   (!work.ar_check || fwd_announced[t])))
+    `NHN_INVARIANT(i_fwd_snoop, !fwd_issue[t] || ((trk_phase[t] == TRK_EXEC) && work.ar_check &&
+                   awaited))
+  end
+
+  // the atomic CompData engine and the DAT_OUT registers serve a request still outstanding
+  logic atomic_data_named;
+
+  always_comb begin
+    automatic agent_t agent = u_top.u_data_path.u_atomic.out_agent_q;
+    automatic txn_t txn = u_top.u_data_path.u_atomic.out_txn_q;
+    atomic_data_named = !u_top.u_data_path.u_atomic.out_busy_q ||
+        ((int'(txn) < NumLines) && is_atomic(out_op_q[agent][txn]));
+    for (int a = 0; a < NumAgents; a++) begin
+      automatic dato_flit_t flit = u_top.u_data_path.out_flit_q[a];
+      if (u_top.u_data_path.out_valid_q[a] && flit.last) begin
+        if ((int'(flit.txn_id) >= NumLines) || !out_q[a][flit.txn_id] ||
+            retried_q[a][flit.txn_id] || ack_q[a][flit.txn_id] ||
+            (home_places[a][flit.txn_id] != '0) ||
+            (is_atomic(out_op_q[a][flit.txn_id]) != (flit.grant == CS_I))) begin
+          atomic_data_named = 1'b0;
+        end
+      end
+    end
+  end
+
+  `NHN_INVARIANT(i_out_data_named, atomic_data_named)
   `NHN_INVARIANT(i_slot_good, (u_top.u_ingress.u_slots.slot_valid_q & u_top.u_ingress.u_slots.slot_bad_q) == '0)
 
   // legal agents and memory never cause an error report
