@@ -386,7 +386,8 @@ build.
      - Each copy-back, snoop data or operand message on its way to the home (waiting
        in an agent, in DAT_IN, in the buffer stage or as its done pulse, and a
        CompDBIDResp not yet received) belongs to one executing tracker that waits for
-       it, and a CompDBIDResp or copy-back names the tracker of its own request.
+       it, and a CompDBIDResp or copy-back names the tracker of its own request, a
+       copy-back or an atomic of the agent's opcode.
    * - ``i_alu_owned``
      - harness
      - Each operation in the atomic ALU belongs to its own executing tracker, which
@@ -397,7 +398,73 @@ build.
        still to be issued, held in the SNP port, owed by the agent model or in the
        RSP_IN buffer. A tracker collects snoop responses exactly while it executes,
        waits for them and has sent its snoop, and snoop data on its way to the home is
-       announced by a response with ``data_home`` in flight or already collected.
+       announced by a response with ``data_home`` in flight or already collected. An
+       agent has at most one snoop response per tracker in its RSP_IN buffer.
+   * - ``i_copy_work``, ``i_read_work``, ``i_read_steps``, ``i_snp_steps``,
+       ``i_buffer_steps``, ``i_line_steps``, ``i_ack_work``, ``i_refused_work``
+     - ``nhn_tracker_entry``
+     - A copy-back never snoops, reads memory or waits for CompAck. Only ReadShared,
+       ReadUnique, CleanUnique and the operations merged or read at home read memory,
+       and the check, the send and the wait of the read come one at a time. A snoop
+       still to send is also waited for, a merge reads only into a held buffer, and the
+       ALU, CompData and suppressed-write steps come once the line is complete. Only an
+       agent's ReadShared, ReadUnique, CleanUnique and MakeUnique wait for CompAck, and a
+       refused tracker has only its Comp left.
+   * - ``i_p4_fwd``
+     - ``nhn_req_pipe``
+     - A forwarding snoop at P4 belongs to a tracker's execution that leaves the memory
+       read to the outcome of the snoop and waits for CompAck.
+   * - ``i_sf_bank_count``
+     - ``nhn_sf_bank``
+     - The valid bits of the write buffer mark the entries from the head, as many as the
+       count.
+   * - ``i_sf_stored``, ``i_read_p2``
+     - harness
+     - The set is held by the RAM, or by the write buffer while a posted write waits, as
+       the posted writes left it, and P2 reads it so.
+   * - ``i_stage_req``, ``i_stage_trackerless``, ``i_evict_slot``, ``i_retry_slot``
+     - harness
+     - A pass carries its tracker's request, and a pass without a tracker is a walk or
+       a new Evict, which keeps its ingress slot. The RetryAck register reads the freed
+       slot of the retried agent request that it was granted.
+   * - ``i_queued_named``
+     - harness
+     - Every queued RSP_OUT message has the opcode of its queue and names a model line,
+       and an RSP_IN buffer holds only known opcodes and at most one CompAck per
+       tracker.
+   * - ``i_reads_known``, ``i_read_one``, ``i_read_owned``, ``i_read_awaited``
+     - harness
+     - Each memory read is counted once: at P4, in the hold register, pending, in the AR
+       register, in the memory model, as its last beat in the R buffer or as its done
+       pulse. It belongs to its executing tracker, which waits for it, or at P4 to the
+       tracker in its pass. Until its data reaches an agent, the agent's request is
+       outstanding, its CompAck is not yet sent and the request has no other place at
+       the home.
+   * - ``i_fwd_one``, ``i_fwd_owed``, ``i_fwds_named``, ``i_fwd_no_read``,
+       ``i_fwd_snoop``, ``i_snoops_named``
+     - harness
+     - Forwarded data, owed by the snooped agent, in DAT_IN, in the forward stage or in
+       the DAT_OUT register, names its requester's request. It belongs to an executing
+       tracker that waits for CompAck as above, reads no memory and has the forward
+       announced by a response in flight or collected, and a tracker has at most one
+       forward or read. A forwarding snoop not yet at the agent (every SnpShared
+       forwards) belongs to such a tracker, and every snoop not yet sent names its
+       tracker's line.
+   * - ``i_out_data_named``
+     - harness
+     - The atomic CompData engine serves an outstanding atomic, and a last beat in the
+       DAT_OUT register finds its request outstanding, of the kind the beat answers,
+       with no other place at the home.
+   * - ``i_cancel_last``
+     - harness
+     - A CopyCancel is a single flit, because the buffer stage acts on it whatever its
+       last bit.
+   * - ``i_owners_one``, ``i_owned_data_one``
+     - harness
+     - Every agent line has a defined MOESI state, at most one agent owns a line (E, M
+       or O, in its cache or in the copy-back buffer that answers snoops), and while
+       line data is on its way to a tracker no agent that its snoop has still to reach
+       owns the line.
 
 Cover task
 ----------
@@ -468,7 +535,8 @@ Results
 
 The times are wall-clock times on a shared machine of eight cores under heavy load
 (a load average of 20 to 25 for the older rows, about 34 for ``make formal`` with the
-agent invariants and the ``prove`` task, and 30 to 44 for the bound and I/O rows).
+agent invariants, 30 to 44 for the bound and I/O rows, and 20 to 30 for both
+``prove`` rows, which ran beside a ``make formal``).
 
 .. list-table::
    :header-rows: 1
@@ -512,8 +580,13 @@ agent invariants and the ``prove`` task, and 30 to 44 for the bound and I/O rows
    * - ``prove`` task, k = 4
      - ``make formal-prove``
      - unbounded
-     - fail, induction step (``i_req_outstanding``)
-     - 5 min 10 s
+     - fail, base case passes, induction step fails (``i_req_named``)
+     - 2 min 46 s
+   * - ``prove`` task with k = 6, on a copy of the task file
+     - sby
+     - unbounded
+     - fail, base case passes, induction step fails (``i_req_named``)
+     - 14 min 32 s
 
 The I/O master and the progress properties raised the CPU time of the ``bmc`` task by
 a third to a half. Without them the task took 12 min 51 s (3 min 25 s of CPU time) in a
@@ -838,15 +911,108 @@ the agent now waits for its CompAck. The runs were made under a load average of 
        buffer, or the forwarded data on its way to the requester, to their trackers.
      - not answered
 
-The last run of the ``prove`` task fails its induction step on ``i_req_outstanding``.
-It needs invariants that tie each tracker's read and forwarding work to the memory
-reads and forwarded data in flight, in the same way as the copy-back data and snoop
-responses above, and the unpinned executing tracker of the second attempt is still
-open behind them. Inclusion was not attempted again, because it needs the same data
-invariants and then the agents' MOESI states tied to the SF entries and the snoops in
-flight. The third attempt took about 95 minutes of wall-clock time in 20 runs of one
-to seven minutes, so neither ``one_active`` nor ``included`` is proved unbounded, and
-the prove task is not part of CI.
+The third attempt ended on ``i_req_outstanding``, with CompData from memory reads and
+snooped owners that no invariant tied to its tracker.
+
+The fourth attempt kept k = 4 and ``one_active``. It tied the memory reads and the
+forwarded data in flight to their trackers, the SF storage to the harness's copy of
+the set, and the agents' MOESI states to each other, and it gave the work flags of a
+tracker the order of their steps. The new invariants were checked from reset in the
+Verilator runs of the harness as they were added. On the final files the Verilator
+runs of ``make formal`` pass for both seeds, and its ``bmc`` task passed steps 0 to 16
+in 31 minutes and had spent a further 10 minutes in step 17 when this was written, so
+the bounded check of the new invariants reaches 17 cycles, one short of the task's 18.
+The small build's tests of ``make test`` (155) and twelve top-level tests of the
+large build (``smoke``, ``crossing`` and the ``random``, ``random_mix``,
+``random_atomic`` and ``random_io`` runs) pass with the new RTL invariants. The prove
+runs were made under a load average of about 30, and each took two to six minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Failed check
+     - Start state of the induction step
+     - Answered by
+   * - ``i_req_outstanding``, ``i_copy_named``
+     - The atomic CompData engine serves a request whose agent holds a ReadShared, and a
+       WriteBackFull tracker waits for snoops and a memory read.
+     - ``i_out_data_named``, ``i_copy_work``, ``i_read_work``, ``i_ack_work``,
+       ``i_refused_work``, the read and forward invariants
+   * - ``i_req_outstanding``
+     - A Comp in an RSP_OUT queue names transaction 4, which the agent takes for line 0.
+     - ``i_queued_named``
+   * - ``i_fwd_one``, ``i_fwd_owed``
+     - A forwarding snoop reaches an agent for a tracker that reads memory.
+     - ``i_read_steps``, ``i_p4_fwd``, ``i_stage_req``, ``i_snoops_named``,
+       ``i_fwd_snoop``, ``i_fwd_no_read``
+   * - ``i_req_outstanding``
+     - The CreditGrant queue holds a Comp.
+     - queue opcodes in ``i_queued_named``
+   * - ``i_copy_named``, ``i_snoop_owned``
+     - A tracker has a snoop to send but does not wait for it, and an atomic sends its
+       CompData while its memory read is outstanding.
+     - ``i_snp_steps``, ``i_buffer_steps``, ``i_line_steps``
+   * - ``i_data_owed``
+     - A CopyCancel without its last bit in the buffer stage gives an atomic tracker a
+       data done pulse.
+     - ``i_cancel_last``
+   * - ``i_read_current``
+     - The SF RAM holds another set than the harness's copy, and the valid bits of the
+       write buffer disagree with its count.
+     - ``i_sf_bank_count``, ``i_sf_stored``, ``i_read_p2``
+   * - ``i_acks_counted``
+     - Two CompAcks of one tracker sit in an RSP_IN buffer, which the count of trackers
+       with a CompAck hid, and the CompAck count wraps.
+     - one CompAck per tracker in ``i_queued_named``
+   * - ``i_snoop_placed``
+     - Two snoop responses of one agent for one tracker sit in an RSP_IN buffer.
+     - one response per tracker and agent in ``i_snoop_placed``
+   * - ``i_fwd_one``, ``i_fwd_owed``
+     - A held SnpShared without the forward bit, on which the agents forward anyway,
+       for a tracker that reads memory.
+     - SnpShared counted as forwarding
+   * - ``i_no_second``
+     - A tracker-less Evict at P1 without its ingress slot, so not counted as a place,
+       beside a re-entering tracker of the same agent and line.
+     - ``i_evict_slot``
+   * - ``i_data_one``
+     - Snoop data of an atomic in DAT_IN while its snoop has still to reach another
+       agent that holds the line dirty.
+     - ``i_owners_one``, ``i_owned_data_one``
+   * - ``i_data_one``
+     - An agent line in an undefined MOESI encoding answers SnpOnce with data.
+     - defined states in ``i_owners_one``
+   * - ``i_operand_owed``
+     - A CompDBIDResp queued for a tracker that is neither a copy-back nor an atomic,
+       while the agent's request to the line is an atomic.
+     - opcode checks in ``i_copy_named``
+   * - ``i_req_named``
+     - A pass without a tracker that is neither a walk nor a new Evict.
+     - ``i_stage_trackerless``
+   * - ``i_req_named``
+     - The RetryAck register built from an I/O slot, a slot still valid or a slot that
+       was not granted.
+     - ``i_retry_slot``
+   * - ``i_req_named``
+     - A tracker in ``TRK_CHAIN`` with the same request fields as the executing tracker
+       ahead of it, which frees in the step before the failure. The place that breaks
+       the check was not identified.
+     - not answered
+
+The last run of the ``prove`` task (``make formal-prove``, k = 4, on the files of this
+release) passes its base case and fails its induction step on ``i_req_named`` from
+the last state in the table, in 2 min 46 s (2 min 15 s of CPU time) beside a
+``make formal``. The unpinned executing tracker of the second attempt has not come up
+again as a failure, but no run has shown that it is closed. A run with k = 6, made with
+a copy of the task whose depth alone was changed, outside the repository, passed its
+base case and failed its induction step on ``i_req_named`` as well, so the deeper
+induction does not remove this state. Inclusion was not
+attempted again. ``i_owners_one`` ties the agents' MOESI states to each other, but
+nothing yet ties them to the SF entries and the snoops in flight, which inclusion
+needs. The fourth attempt took about 80 minutes of wall-clock time in 18 runs, so
+neither ``one_active`` nor ``included`` is proved unbounded, and the prove task is not
+part of CI.
 
 Coverage
 --------
