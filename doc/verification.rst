@@ -919,9 +919,9 @@ forwarded data in flight to their trackers, the SF storage to the harness's copy
 the set, and the agents' MOESI states to each other, and it gave the work flags of a
 tracker the order of their steps. The new invariants were checked from reset in the
 Verilator runs of the harness as they were added. On the final files the Verilator
-runs of ``make formal`` pass for both seeds, and its ``bmc`` task passed steps 0 to 16
-in 31 minutes and had spent a further 10 minutes in step 17 when this was written, so
-the bounded check of the new invariants reaches 17 cycles, one short of the task's 18.
+runs of ``make formal`` pass for both seeds, and its ``bmc`` task passes all 18 steps
+with them (47 min 33 s beside the prove runs, of which the last two steps took about 26
+minutes).
 The small build's tests of ``make test`` (155) and twelve top-level tests of the
 large build (``smoke``, ``crossing`` and the ``random``, ``random_mix``,
 ``random_atomic`` and ``random_io`` runs) pass with the new RTL invariants. The prove

@@ -273,8 +273,8 @@ remaining eleven steps are out of reach on this machine.
 `make formal-prove` (k-induction with k = 4) passes its base case and fails its
 induction step on `i_req_named`, the check that every place of a request at the home
 names the agent's own request, so neither one active tracker per line nor inclusion is
-proved unbounded. Its `bmc` task with the invariants added for that proof passed steps
-0 to 16 and had not finished step 17 in its last run. The tasks of
+proved unbounded. `make formal` passes with the invariants added for that proof (its
+`bmc` task took 47 min 33 s beside the prove runs). The tasks of
 `make formal-bounds`, each run on its own with sby, prove the pass bound by
 k-induction, and the other progress properties fail their induction step. `make model`
 passes both models (results in doc/models.rst). `make lint` passes on the large, small,
@@ -700,10 +700,7 @@ items for `make test`.
   k = 4, 2 min 46 s) passes its base case and fails its induction step on
   `i_req_named`, from a state in which a chained tracker holds the same request fields
   as the executing tracker ahead of it. Inclusion has no induction invariants that tie
-  the agents' MOESI states to the SF entries and the snoops in flight yet. With the
-  invariants added for that attempt, the `bmc` task of `make formal` passed steps 0 to
-  16 and had not finished step 17 in its last run, so they are checked to 17 of the 18
-  cycles, and the Verilator runs of the harness pass. The properties are proved to 18 cycles with the
+  the agents' MOESI states to the SF entries and the snoops in flight yet. The properties are proved to 18 cycles with the
   invariants (`make formal`) and to 21 cycles without them (`make formal-deep` with abc
   bmc3, stopped in step 21 of 32), short of the cover events at steps 23 to 28. Of the progress properties that make up the completion and grant bounds, only
   the pass bound is proved by k-induction (`make formal-bounds`). The others fail their
