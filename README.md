@@ -322,9 +322,11 @@ at step 23, while the cover task was stopped unfinished. The proof to 32 cycles,
 on its own with smtbmc and bitwuzla, passed steps 0 to 26 in 70 minutes
 under a load average of 14 to 38 and was stopped in step 27, so it fails. Steps 19 to 26
 took between 3 and 11 minutes each, where abc bmc3 had needed 23 minutes for step 20.
-`make formal-prove` (k-induction with k = 4) fails its induction step on CompData from
-memory reads and snooped owners that no invariant yet ties to its tracker, so neither
-one active tracker per line nor inclusion is proved unbounded. The tasks of
+`make formal-prove` (k-induction with k = 4) passes its base case and fails its
+induction step on `i_req_named`, the check that every place of a request at the home
+names the agent's own request, so neither one active tracker per line nor inclusion is
+proved unbounded. `make formal` passes with the invariants added for that proof (with yices in place of bitwuzla, its
+`bmc` task took 47 min 33 s beside the prove runs). The tasks of
 `make formal-bounds`, each run on its own with sby, prove the pass bound by
 k-induction, and the other progress properties fail their induction step. `make model`
 passes both models (results in doc/models.rst). `make lint` passes on the large, small,
@@ -796,10 +798,10 @@ items for `make test`.
   data bus.
 - No unbounded proof of inclusion or one active tracker per line has closed.
   k-induction of one active tracker per line with the invariants (`make formal-prove`,
-  k = 4) fails its induction step on CompData from a memory read or a snooped owner that
-  no invariant yet ties to its tracker, and the executing tracker without the pin of its
-  SF way is still open behind it. Inclusion has no induction invariants over the SF and
-  the agents' MOESI states yet. The properties are proved to 18 cycles with the
+  k = 4, 2 min 46 s) passes its base case and fails its induction step on
+  `i_req_named`, from a state in which a chained tracker holds the same request fields
+  as the executing tracker ahead of it. Inclusion has no induction invariants that tie
+  the agents' MOESI states to the SF entries and the snoops in flight yet. The properties are proved to 18 cycles with the
   invariants (`make formal`) and to 27 cycles without them (`make formal-deep` with
   bitwuzla, stopped in step 27 of 32), short of the cover events at steps 27 and 28. Of the progress properties that make up the completion and grant bounds, only
   the pass bound is proved by k-induction (`make formal-bounds`). The others fail their
