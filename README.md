@@ -417,105 +417,81 @@ synthesis statistics, and the target fails if they are missing.
 
 The tracker counts that the ingress admission and grant rules read are registers in
 nhn_trackers, so no path runs from a tracker entry's state into the margins. The table
-gives three full runs. The first is the RTL before that change (commit 2114e38), the
-others commit c6df95a, which registers the counts, splits the ingress and fixes the grant
-rule and round robin. The shipped RTL differs from c6df95a in the ingress alone: the
-RetryAcks in flight are counted from the registered RetryAck choice, the grant round
-robin takes its requests from registered counts, an agent whose RSP_OUT traffic does
-not move gives up its turn, and the offer choice no longer waits for the grant choice.
-The large build of the shipped RTL has not been synthesized in full.
+gives the full runs. Commit 2114e38 is the RTL before that change. Commit c6df95a
+registers the counts, splits the ingress and fixes the grant rule and round robin.
+Commit 913ac3b, whose logic is the shipped RTL, also counts the RetryAcks in flight from
+the registered RetryAck choice, takes the grant round robin's requests from registered
+counts, and lets an agent whose RSP_OUT traffic does not move give up its turn. The
+small build of the shipped RTL was being synthesized when these figures were taken.
 
-| figure (`make synth`) | large, 2114e38 | large, c6df95a | small, c6df95a | requirement |
-|---|---|---|---|---|
-| standard cells | 646,961 | 647,260 | 205,230 | |
-| standard-cell area | 81,270 um^2 | 81,596 um^2 | 26,885 um^2 | |
-| macros | 64 fakeram7_2048x39, 6 fakeregfile_32x46 | as before | 8 fakeram7_2048x39 | |
-| macro area | 217,380 um^2 | 217,380 um^2 | 27,096 um^2 | |
-| SF bits per tracked line (netlist macros) | 39.00 | 39.00 | 39.00 | at most 40 |
-| buffers added on high-fanout nets | 52,362 | 52,307 | 16,355 | |
-| worst slack at 2,222 ps | -172.0 ps | -222.0 ps | +262.6 ps (no failing endpoint) | 0 or more |
-| total negative slack | -2,105 ps | -26,179 ps | 0 | 0 |
-| failing endpoints | 28 | 276 | 0 | 0 |
+| figure (`make synth`) | large, 2114e38 | large, c6df95a | large, 913ac3b (shipped) | small, c6df95a | requirement |
+|---|---|---|---|---|---|
+| standard cells | 646,961 | 647,260 | 647,928 | 205,230 | |
+| standard-cell area | 81,270 um^2 | 81,596 um^2 | 81,575 um^2 | 26,885 um^2 | |
+| macros | 64 fakeram7_2048x39, 6 fakeregfile_32x46 | as before | as before | 8 fakeram7_2048x39 | |
+| macro area | 217,380 um^2 | 217,380 um^2 | 217,380 um^2 | 27,096 um^2 | |
+| SF bits per tracked line (netlist macros) | 39.00 | 39.00 | 39.00 | 39.00 | at most 40 |
+| buffers added on high-fanout nets | 52,362 | 52,307 | 51,995 | 16,355 | |
+| worst slack at 2,222 ps | -172.0 ps | -222.0 ps | -243.1 ps | +262.6 ps (no failing endpoint) | 0 or more |
+| total negative slack | -2,105 ps | -26,179 ps | -26,033 ps | 0 | 0 |
+| failing endpoints | 28 | 276 | 237 | 0 | 0 |
 
 At 2114e38 every failing endpoint is a grant offer or grant register of
 nhn_ingress_grant, and the worst path (58 cells) starts at a tracker entry's phase
-register and runs through the tracker counts into the margin sums. At c6df95a no failing
-path starts in nhn_trackers. The failures are inside the ingress: 208 endpoints of
-nhn_ingress_grant (-222.0 ps, from the request slots' valid register through the RetryAck
-choice into the per-agent RetryAck counts), 46 request registers of nhn_ingress_slots
-(-53.5 ps) and 22 class arbiter masks (-19.4 ps), both from an owed-grant count through
-the grant choice. The small build meets setup before placement, with 262.6 ps to spare on
-its worst path, from the ingress request valid register through the grant choice into a
-class arbiter mask.
+register and runs through the tracker counts into the margin sums. From c6df95a on, no
+failing path starts in nhn_trackers. At 913ac3b every failing endpoint is in the ingress.
+The worst 18 are grant reservation counts of nhn_ingress_grant (-243.1 ps, 58 cells),
+on paths that start at a stage valid register of nhn_req_pipe and run through the
+request slots into the counts. 75 request registers of nhn_ingress_slots (-151.4 ps)
+and 144 class arbiter masks (-135.8 ps) fail from an owed-grant count through the grant
+choice. The small build meets setup before placement at c6df95a, with 262.6 ps to spare
+on its worst path, from the ingress request valid register through the grant choice
+into a class arbiter mask.
 
-The ingress changes after c6df95a were timed on nhn_ingress synthesized alone in the
-large build (`NHN_UNIT=nhn_ingress`, the flow's synthesis with syn/config.mk, timed with
-syn/timing.tcl and the port budgets of syn/constraints.sdc). syn/timing.tcl prints the
-worst slack over every endpoint, ports included, so the register-to-register figures of
-the last two runs were read by hand from the same netlist after the same set-up, with
-OpenROAD's `find_timing_paths -from [all_registers] -to [all_registers]`. The first run
-is the RTL before the registered stall flag of each agent joined the round robin's
-requests, the second the RTL with it (commit 913ac3b), and the third the shipped RTL
-(commit 7bf5aa8). nhn_trackers alone meets timing with its registered counts.
+nhn_ingress was also synthesized alone in the large build (`NHN_UNIT=nhn_ingress`, the
+flow's synthesis with syn/config.mk, timed with syn/timing.tcl and the port budgets of
+syn/constraints.sdc). syn/timing.tcl prints the worst slack over every endpoint, ports
+included, so the register-to-register figures were read by hand from the same netlist
+after the same set-up, with OpenROAD's `find_timing_paths -from [all_registers] -to
+[all_registers]`. nhn_trackers alone meets timing with its registered counts.
 
 | unit alone, large (`NHN_UNIT`) | RTL | cells | area | worst register-to-register slack | failing register-to-register endpoints |
 |---|---|---|---|---|---|
 | nhn_trackers | c6df95a | 169,651 | 17,895 um^2 | +642.5 ps | 0 |
 | nhn_ingress | before the stall flag | 35,612 | 4,789 um^2 | -70.2 ps | 138 |
-| nhn_ingress | 913ac3b | 36,257 | 4,885 um^2 | -7.0 ps | 7 |
-| nhn_ingress | 7bf5aa8 (shipped) | 37,860 | 5,070 um^2 | +162.1 ps | 0 |
+| nhn_ingress | 913ac3b (shipped) | 36,257 | 4,885 um^2 | -7.0 ps | 7 |
 
-At 913ac3b every failing register-to-register path ran from an owed-grant count through
-the grant round robin and the grant choice into the offer register, and the class
-arbiter masks had 29.1 ps to spare on the same path. The grant of a cycle only decides
-which admission rule a waiting request meets, so the shipped ingress chooses the offer
-for both cases and lets the grant select one at the registers, and it keeps a
-registered flag of each nonzero owed-grant count (doc/architecture.rst). Its worst
-register-to-register path runs from the RetryAck choice of the last cycle through the
-class demand into the registered margins (+162.1 ps), and the offer register and the
-class arbiter masks follow with +164.7 ps and +178.2 ps from the offer register's
-valid bit.
-
-With the port budgets (667 ps of the 2,222 ps period outside the unit), 255 endpoints of
-the shipped ingress alone fail from three inputs, each of which leaves a register of
-another unit in the full build: `trk_late_take_i` (`late_take_q` of nhn_trackers) by
--238.8 ps into the offer register, `trk_class_count_i` (`class_count_q` of
-nhn_trackers) by -138.9 ps into the registered margins, and `class_reserve_i` (the
-reservation register of nhn_regs) by -104.8 ps into the same margins. The outputs
-`grant_rsp_valid_o` and `grant_rsp_o` fail by -159.8 ps on the path from
-`trk_late_take_i`, which holds both port budgets. `evict_done_slot_i` and
-`evict_bounce_i` no longer fail. At 913ac3b the worst input path was -434.0 ps, from
-`evict_done_slot_i` into the grant reservation counts, which now take the completed
-Evict last.
-
-On commit 7bf5aa8, `make lint`, `make elab`, the 165 tests of both builds selected by
-`make test MATCH='retry|grant|credit|io|connect|smoke|random'` and every top-level test
-of both builds (`MATCH='^(large|small) [^/]*$'`, 255 tests) pass, the retry monitor
-checking the grant rules in each of them, and the two mutants on nhn_ingress_slots.sv
-(M03 and M19, `make mutants MUTANTS_ARGS="M19 M03"`) are killed. The 20 unit-bench
-tests outside the first selection, coverage, the other mutants and the proofs were not
-run on it.
+Alone, the shipped ingress fails register to register only in the offer register, from
+an owed-grant count through the grant round robin and the grant choice, and the full
+build adds the paths that enter it from nhn_req_pipe and nhn_trackers. A version of the
+ingress that chose the offer both with and without the grant of the cycle, and let the
+grant select one at the registers, met timing alone with +162.1 ps to spare. It was not
+shipped, because the Verilator run of the proof harness showed a different grant order
+with it. On seed 1 an agent then waited 119 cycles for a grant, against 102 cycles
+with the shipped ingress and the 104-cycle limit of `promote_bound`, so the change was
+not the pure retiming it was meant to be, and the cause was not found.
 
 Per unit, from the full runs (`make synth`):
 
-| unit | large, 2114e38 | large, c6df95a | small, c6df95a |
-|---|---|---|---|
-| u_trackers | 171,337 cells, 17,944 um^2 | 167,764 cells, 17,808 um^2 | 36,136 cells, 3,895 um^2 |
-| u_snoop | 57,945 cells, 8,133 um^2 | 58,559 cells, 8,221 um^2 | 9,393 cells, 1,295 um^2 |
-| u_data_path | 173,448 cells, 23,293 um^2 | 174,672 cells, 23,348 um^2 | 67,426 cells, 9,370 um^2 |
-| u_io_port | 70,127 cells, 8,684 um^2 | 69,862 cells, 8,678 um^2 | 42,497 cells, 5,578 um^2 |
-| u_req_pipe | 58,795 cells, 8,126 um^2 | 58,073 cells, 8,048 um^2 | 12,721 cells, 1,836 um^2 |
-| u_mem_port | 51,440 cells, 6,625 um^2 | 51,408 cells, 6,608 um^2 | 16,355 cells, 2,098 um^2 |
-| u_ingress | 33,384 cells, 4,498 um^2 | 36,620 cells, 4,891 um^2 | 12,313 cells, 1,662 um^2 |
-| u_rsp_out | 18,083 cells, 2,539 um^2 | 17,964 cells, 2,568 um^2 | 4,180 cells, 598 um^2 |
-| u_rsp_in | 6,662 cells, 911 um^2 | 6,515 cells, 906 um^2 | 1,462 cells, 204 um^2 |
-| u_ctrl | 5,494 cells, 720 um^2 | 5,577 cells, 724 um^2 | 2,456 cells, 339 um^2 |
+| unit | large, 2114e38 | large, c6df95a | large, 913ac3b | small, c6df95a |
+|---|---|---|---|---|
+| u_trackers | 171,337 cells, 17,944 um^2 | 167,764 cells, 17,808 um^2 | 169,100 cells, 17,867 um^2 | 36,136 cells, 3,895 um^2 |
+| u_snoop | 57,945 cells, 8,133 um^2 | 58,559 cells, 8,221 um^2 | 58,559 cells, 8,221 um^2 | 9,393 cells, 1,295 um^2 |
+| u_data_path | 173,448 cells, 23,293 um^2 | 174,672 cells, 23,348 um^2 | 173,856 cells, 23,298 um^2 | 67,426 cells, 9,370 um^2 |
+| u_io_port | 70,127 cells, 8,684 um^2 | 69,862 cells, 8,678 um^2 | 70,096 cells, 8,680 um^2 | 42,497 cells, 5,578 um^2 |
+| u_req_pipe | 58,795 cells, 8,126 um^2 | 58,073 cells, 8,048 um^2 | 58,046 cells, 8,047 um^2 | 12,721 cells, 1,836 um^2 |
+| u_mem_port | 51,440 cells, 6,625 um^2 | 51,408 cells, 6,608 um^2 | 51,220 cells, 6,604 um^2 | 16,355 cells, 2,098 um^2 |
+| u_ingress | 33,384 cells, 4,498 um^2 | 36,620 cells, 4,891 um^2 | 35,912 cells, 4,836 um^2 | 12,313 cells, 1,662 um^2 |
+| u_rsp_out | 18,083 cells, 2,539 um^2 | 17,964 cells, 2,568 um^2 | 18,251 cells, 2,545 um^2 | 4,180 cells, 598 um^2 |
+| u_rsp_in | 6,662 cells, 911 um^2 | 6,515 cells, 906 um^2 | 6,646 cells, 910 um^2 | 1,462 cells, 204 um^2 |
+| u_ctrl | 5,494 cells, 720 um^2 | 5,577 cells, 724 um^2 | 5,996 cells, 770 um^2 | 2,456 cells, 339 um^2 |
 
 The per-unit figures come from the synthesis statistics, without the macros, the few
 cells at the top level and the buffers of the timing run, so their sums differ slightly
 from the totals of the first table. The large build took about 90 minutes to synthesize
 and 20 minutes to time on the shared 8-core machine, the small build about 30 minutes
-in all.
+in all. At 913ac3b, beside two layouts and a load average of 10 to 30, the large build
+took about 2 h 20 min to synthesize and 20 minutes to time.
 
 The shipped snoop unit picks the oldest stored snoop rather than round robin over the
 trackers. A flow synthesis of nhn_snoop alone in the large build (`NHN_UNIT=nhn_snoop`,
@@ -619,79 +595,66 @@ router DRC violation, or on negative setup or hold slack at either corner
 
 #### Results
 
-Six units pass `make pnr` with the floorplan above, run on commit 208a20a (`make pnr
-PNR_UNITS=...` for each, at a load average of about 6 to 10). Its RTL of nhn_ctrl,
-nhn_rsp_in, nhn_rsp_out, nhn_snoop and nhn_mem_port is the shipped RTL. Its nhn_ingress lacks the
-stall flag of the grant round robin, a register per agent that the shipped RTL adds.
-nhn_mem_port, whose 1,295 ports size its die, and nhn_ingress had never been laid out
-before.
+Seven units pass `make pnr` with the floorplan above (`make pnr PNR_UNITS=...` for
+each). nhn_ctrl, nhn_rsp_in, nhn_rsp_out, nhn_snoop, nhn_mem_port and nhn_ingress were
+run on commit 208a20a at a load average of about 6 to 10, and nhn_trackers on commit
+913ac3b at a load average of about 15 to 30. For nhn_trackers and the first five the
+logic that synthesis reads is the shipped RTL, because the later commits add only
+invariants and checks to them. The nhn_ingress of 208a20a lacks the stall flag of the
+grant round robin, a register per agent that the shipped RTL adds, and the shipped
+nhn_ingress has not been laid out.
 
-| figure (`make pnr`) | nhn_ctrl | nhn_rsp_in | nhn_rsp_out | nhn_snoop | nhn_mem_port | nhn_ingress |
-|---|---|---|---|---|---|---|
-| standard cells | 2,414 | 677 | 1,993 | 2,635 | 8,087 | 7,945 |
-| standard-cell area | 312.4 um^2 | 96.2 um^2 | 289.8 um^2 | 346.3 um^2 | 1,053.6 um^2 | 1,092.2 um^2 |
-| core area | 917.7 um^2 | 310.8 um^2 | 919.4 um^2 | 1,039.3 um^2 | 6,021.4 um^2 | 3,382.3 um^2 |
-| die area | 1,049.6 um^2 | 391.5 um^2 | 1,053.5 um^2 | 1,182.3 um^2 | 6,362.8 um^2 | 3,637.8 um^2 |
-| utilization | 34.0% | 31.0% | 31.5% | 33.3% | 17.5% | 32.3% |
-| nets routed, unrouted | 3,080, 0 | 799, 0 | 2,134, 0 | 2,990, 0 | 9,075, 0 | 8,778, 0 |
-| router DRC violations | 0 | 0 | 0 | 0 | 0 | 0 |
-| worst setup slack, WC | 657.2 ps | 986.1 ps | 703.7 ps | 687.5 ps | 544.1 ps | 32.7 ps |
-| worst hold slack, WC | 11.6 ps | 20.2 ps | 9.5 ps | 15.4 ps | 25.0 ps | 24.4 ps |
-| worst setup slack, BC | 845.6 ps | 1,300.3 ps | 805.4 ps | 796.5 ps | 734.9 ps | 496.3 ps |
-| worst hold slack, BC | 29.1 ps | 38.4 ps | 38.6 ps | 37.8 ps | 37.1 ps | 37.3 ps |
+| figure (`make pnr`) | nhn_ctrl | nhn_rsp_in | nhn_rsp_out | nhn_snoop | nhn_mem_port | nhn_trackers | nhn_ingress |
+|---|---|---|---|---|---|---|---|
+| standard cells | 2,414 | 677 | 1,993 | 2,635 | 8,087 | 7,199 | 7,945 |
+| standard-cell area | 312.4 um^2 | 96.2 um^2 | 289.8 um^2 | 346.3 um^2 | 1,053.6 um^2 | 868.6 um^2 | 1,092.2 um^2 |
+| core area | 917.7 um^2 | 310.8 um^2 | 919.4 um^2 | 1,039.3 um^2 | 6,021.4 um^2 | 2,729.5 um^2 | 3,382.3 um^2 |
+| die area | 1,049.6 um^2 | 391.5 um^2 | 1,053.5 um^2 | 1,182.3 um^2 | 6,362.8 um^2 | 2,962.4 um^2 | 3,637.8 um^2 |
+| utilization | 34.0% | 31.0% | 31.5% | 33.3% | 17.5% | 31.8% | 32.3% |
+| nets routed, unrouted | 3,080, 0 | 799, 0 | 2,134, 0 | 2,990, 0 | 9,075, 0 | 8,096, 0 | 8,778, 0 |
+| router DRC violations | 0 | 0 | 0 | 0 | 0 | 0 | 0 |
+| worst setup slack, WC | 657.2 ps | 986.1 ps | 703.7 ps | 687.5 ps | 544.1 ps | 284.3 ps | 32.7 ps |
+| worst hold slack, WC | 11.6 ps | 20.2 ps | 9.5 ps | 15.4 ps | 25.0 ps | 23.4 ps | 24.4 ps |
+| worst setup slack, BC | 845.6 ps | 1,300.3 ps | 805.4 ps | 796.5 ps | 734.9 ps | 613.9 ps | 496.3 ps |
+| worst hold slack, BC | 29.1 ps | 38.4 ps | 38.6 ps | 37.8 ps | 37.1 ps | 36.0 ps | 37.3 ps |
 
-Four units passed `make pnr` with the earlier floorplan settings (40% utilization,
-placement density 0.60, and for nhn_req_pipe a 20% core). nhn_rsp_in and nhn_snoop
-were run on RTL that is unchanged at commit c6df95a. nhn_ctrl and nhn_rsp_out were run
-on the RTL before the round-robin mask of nhn_rr_arb was decoded from the grant index,
-a change that reaches the arbiters of nhn_rsp_out.
+nhn_trackers, which had not finished detailed routing in two earlier attempts, took
+88 minutes of detailed routing at a load average of 15 to 30. Its five passes ended
+with 2,452, 404, 281, 1 and 0 violations, and the router peaked at 3.4 GB.
 
-| figure (`make pnr`, earlier settings) | nhn_ctrl | nhn_rsp_in | nhn_rsp_out | nhn_snoop |
-|---|---|---|---|---|
-| standard cells | 2,407 | 678 | 2,097 | 2,633 |
-| standard-cell area | 311.1 um^2 | 97.2 um^2 | 306.4 um^2 | 345.4 um^2 |
-| die area | 802.2 um^2 | 302.9 um^2 | 851.0 um^2 | 902.8 um^2 |
-| utilization | 45.2% | 41.9% | 41.9% | 44.4% |
-| nets routed, unrouted | 3,075, 0 | 800, 0 | 2,257, 0 | 2,990, 0 |
-| router DRC violations | 0 | 0 | 0 | 0 |
-| worst setup slack, WC | 740.2 ps | 1,001.2 ps | 742.7 ps | 657.9 ps |
-| worst hold slack, WC | 7.6 ps | 22.2 ps | 12.9 ps | 10.4 ps |
-| worst setup slack, BC | 845.0 ps | 1,306.0 ps | 821.5 ps | 786.3 ps |
-| worst hold slack, BC | 28.7 ps | 38.3 ps | 38.6 ps | 40.0 ps |
+Three units have no routed layout. Each was stopped in detailed routing, or before it,
+because it could not finish in the time available. The figures are the last ones the
+flow reported, with the parasitics of that stage.
 
-The units were then laid out again with the floorplan above. nhn_trackers was run on
-the RTL of commit c6df95a, which reworks nhn_ingress and the tracker counts, and
-nhn_req_pipe on the RTL of commit 2114e38, which is the same for that unit at c6df95a.
-On the shared 8-core machine, at a load average of about 33, none of these layouts
-finished detailed routing while these figures were taken. Pin access alone took about
-5 minutes for nhn_trackers, and the first routing pass of nhn_req_pipe 40 minutes.
-The figures are the last ones the flow reported, with the parasitics of that stage.
-The nhn_trackers run at the earlier settings is the one read in the floorplan section.
-
-| figure (`make pnr`, last stage reached) | nhn_req_pipe | nhn_trackers | nhn_trackers, earlier settings |
+| figure (`make pnr`, last stage reached) | nhn_req_pipe | nhn_io_port | nhn_trackers, earlier settings |
 |---|---|---|---|
-| command | `make pnr PNR_UNITS=nhn_req_pipe` | `make pnr PNR_UNITS="nhn_trackers nhn_ingress nhn_mem_port"` | `make pnr PNR_UNITS=nhn_trackers` |
-| RTL commit | 2114e38 | c6df95a | 2114e38 |
+| RTL commit | 2114e38 | 913ac3b | 2114e38 |
 | last stage finished | global routing | global routing | global routing |
-| standard cells, with tap, end and buffer cells | 9,211 | 8,444 | 7,834 |
-| standard-cell area | 966.0 um^2 | 914.6 um^2 | 879.0 um^2 |
+| standard cells, with tap, end and buffer cells | 9,211 | 30,861 | 7,834 |
+| standard-cell area | 966.0 um^2 | 4,538 um^2 | 879.0 um^2 |
 | macro area | 6,774.0 um^2 | | |
-| die area | 18,384.8 um^2 | 2,962.4 um^2 | 2,160.4 um^2 |
-| utilization | 43.6% | 33.5% | 44.7% |
-| worst setup slack, WC | 137.4 ps | 261.8 ps | 259.9 ps |
-| worst hold slack, WC | 16.4 ps | 10.1 ps | 16.0 ps |
-| detailed routing when the figures were taken | first pass 1,135 violations in 40 minutes, second pass at 30% with 815 | first pass at 60% with 973 violations | first pass 2,831 violations in 24 minutes, second pass stopped at 50% with 2,155 |
+| core area | | 13,379.1 um^2 | |
+| die area | 18,384.8 um^2 | | 2,160.4 um^2 |
+| utilization | 43.6% | 34% | 44.7% |
+| worst setup slack, WC | 137.4 ps | 690.8 ps | 259.9 ps |
+| detailed routing when stopped | first pass 1,135 violations in 40 minutes, second pass at 30% with 815 | first pass 6,186 violations in 36 minutes, the router at 10.8 GB, second pass at 10% | first pass 2,831 violations in 24 minutes, second pass at 50% with 2,155 |
+
+nhn_io_port (30,202 cells before placement) was laid out for the first time. Its
+router grew past 10 GB while two other layouts, two syntheses and the CI steps shared
+the 24 GB machine, so it was stopped to keep the others running. The nhn_trackers run
+at the earlier settings is the one read in the floorplan section, and nhn_req_pipe was
+run at a load average of about 33.
 
 nhn_data_path was started on the RTL of commit 2114e38 with the earlier settings and
 stopped after 77 minutes, in the pin access of global routing, because its detailed
-routing could not have finished in the time available and its placement stood at the same 50%
-to 56% cell density as that of nhn_trackers. Its figures up to the clock tree were not
-kept. nhn_io_port has no layout figure.
+routing could not have finished in the time available. Its placement stood at the same
+50% to 56% cell density as that of nhn_trackers at those settings, and its figures up to
+the clock tree were not kept. It has not been laid out with the floorplan above.
 
-An earlier attempt at nhn_req_pipe, on a 20% square core of 38,194 um^2 with the macros
-placed by the flow's macro placer, stopped at 80% of the first routing pass with 901
-violations and the detailed router at 9.4 GB. One before it, with a 2 um halo, ended the
-first pass with 1,815 violations.
+Two earlier attempts at nhn_req_pipe used a 20% square core of 38,194 um^2 with the
+macros placed by the flow's macro placer. One stopped at 80% of the first routing pass
+with 901 violations and the detailed router at 9.4 GB. The one before it, with a 2 um
+halo, ended the first pass with 1,815 violations.
 
 ### Gate-level simulation
 
@@ -741,16 +704,13 @@ Release 1.0 is declared only when every unit is built, both builds meet timing i
 synth`, `make pnr` passes, and the known issues hold no data corruption or hang. Every
 unit is built, and the small build meets timing at commit c6df95a. These are missing:
 
-- The large build fails setup in `make synth`: by -222.0 ps at 276 endpoints of the
-  ingress at commit c6df95a, and by -70.2 ps register to register in nhn_ingress
-  synthesized alone at the shipped RTL (see Synthesis and timing).
-- `make pnr` passes for nhn_ctrl, nhn_rsp_in, nhn_rsp_out, nhn_snoop and nhn_mem_port
-  on the shipped RTL, and for nhn_ingress on the RTL before its stall flag. The layouts
-  of nhn_req_pipe and nhn_trackers were stopped before detailed routing finished, and
-  nhn_data_path and nhn_io_port have no routed layout with the current floorplan (see
-  Layout).
-- The known issues hold one unbounded wait: I/O requests of two reserved classes that
-  can lose every freed tracker to granted agent resends.
+- The large build fails setup in `make synth` by -243.1 ps at 237 endpoints of the
+  ingress at commit 913ac3b, whose logic is the shipped RTL (see Synthesis and timing).
+- `make pnr` passes for seven units. nhn_req_pipe, nhn_io_port and nhn_data_path have
+  no routed layout, and the shipped nhn_ingress has not been laid out (see Layout).
+- The known issues hold one wait that no bound is shown for: I/O requests of two
+  reserved classes that may lose every freed tracker to granted agent resends, read
+  from the logic and not seen in simulation.
 
 ## Known issues
 
@@ -758,18 +718,13 @@ Each line names what fails or is missing and why. dv/known_issues.txt lists the 
 items for `make test`.
 
 - Setup timing at 450 MHz fails in the large build (`make synth`, see Synthesis and
-  timing). With the tracker counts registered (commit c6df95a) no failing path starts
-  in nhn_trackers, but 276 endpoints of the ingress fail, the worst by -222.0 ps (TNS
-  -26,179 ps) from the request slots' valid register through the RetryAck choice into
-  the RetryAck counts of nhn_ingress_grant. The RTL before that change failed by
-  -172.0 ps at 28 endpoints (TNS -2,105 ps), from a tracker entry's phase register
-  through the tracker counts into the grant margins, which is the best full-build
-  figure. The shipped ingress takes the RetryAck counts and the grant round robin off
-  the retry choice and chooses its offer beside the grant choice rather than after it.
-  Synthesized alone it meets timing register to register with +162.1 ps to spare, and
-  three inputs that leave registers of other units fail against the port budget by up
-  to -238.8 ps. The shipped RTL has not been synthesized in full, so the full build's
-  paths across units are not timed. The small build meets timing at c6df95a.
+  timing). At commit 913ac3b, whose logic is the shipped RTL, 237 endpoints of the
+  ingress fail, the worst by -243.1 ps (TNS -26,033 ps), from a stage valid register of
+  nhn_req_pipe through the request slots into the grant reservation counts, and the
+  others from an owed-grant count through the grant choice into the request registers
+  and class arbiter masks. No failing path starts in nhn_trackers. The best full-build
+  figure is -172.0 ps at 28 endpoints (commit 2114e38). The small build meets timing at
+  c6df95a.
 - While I/O requests of two reserved classes both wait with no tracker of their
   classes, granted agent resends can take every tracker that frees. The specification's
   I/O bound J holds only while at most one class is below its reservation with waiting
@@ -817,15 +772,18 @@ items for `make test`.
   that only the I/O write can have sent. When none of these shows it, which needs a
   full-line write, both values stay possible until a transfer of the line shows which
   one the home took. The random I/O tests print the count as `RESULT io_writes`.
-- `make pnr` passes for nhn_ctrl, nhn_rsp_in, nhn_rsp_out, nhn_snoop and nhn_mem_port
-  with the floorplan of syn/config.mk (cores sized from cells and ports, placement density 0.45,
-  the SF macros of nhn_req_pipe facing each other), and for nhn_ingress on the RTL
-  before its stall flag. nhn_req_pipe and nhn_trackers met timing through global
-  routing and were stopped in detailed routing (nhn_req_pipe with 815 violations in its
-  second pass, the best of three attempts), nhn_data_path was stopped in global routing
-  with the earlier settings, and nhn_io_port has no routed layout, so routing, router
-  DRC and post-route timing are unknown for four units. The pnr build has about 90,000 cells, so the units are laid out one at a
-  time and a path between units is timed only against the port budgets.
+- `make pnr` passes for nhn_ctrl, nhn_rsp_in, nhn_rsp_out, nhn_snoop, nhn_mem_port and
+  nhn_trackers on their shipped logic, and for nhn_ingress on the RTL before its stall
+  flag, with the floorplan of syn/config.mk. Three units have no routed layout.
+  nhn_req_pipe met timing through global routing and was stopped in detailed routing,
+  with 815 violations in its second pass, the best of three attempts. nhn_io_port,
+  laid out once, met timing through global routing (+690.8 ps at WC) and was stopped in
+  its second routing pass after a first pass with 6,186 violations, its router at
+  10.8 GB. nhn_data_path was stopped in global routing with the earlier settings and
+  has not been run with the current floorplan. Routing, router DRC and post-route
+  timing are therefore unknown for these three units. The pnr build has about 90,000
+  cells, so the units are laid out one at a time and a path between units is timed only
+  against the port budgets.
 - At the fast corner (BC), OpenSTA reports that the timing arcs of the XOR and XNOR
   cells of the platform's FF library are not found in the SS library cells (STA-1111),
   so the fast-corner delays of those cells are in doubt.
