@@ -421,18 +421,17 @@ gives the full runs. Commit 2114e38 is the RTL before that change. Commit c6df95
 registers the counts, splits the ingress and fixes the grant rule and round robin.
 Commit 913ac3b, whose logic is the shipped RTL, also counts the RetryAcks in flight from
 the registered RetryAck choice, takes the grant round robin's requests from registered
-counts, and lets an agent whose RSP_OUT traffic does not move give up its turn. The
-small build of the shipped RTL was being synthesized when these figures were taken.
+counts, and lets an agent whose RSP_OUT traffic does not move give up its turn.
 
-| figure (`make synth`) | large, 2114e38 | large, c6df95a | large, 913ac3b (shipped) | small, c6df95a | requirement |
+| figure (`make synth`) | large, 2114e38 | large, c6df95a | large, 913ac3b (shipped) | small, 913ac3b (shipped) | requirement |
 |---|---|---|---|---|---|
-| standard cells | 646,961 | 647,260 | 647,928 | 205,230 | |
-| standard-cell area | 81,270 um^2 | 81,596 um^2 | 81,575 um^2 | 26,885 um^2 | |
+| standard cells | 646,961 | 647,260 | 647,928 | 204,706 | |
+| standard-cell area | 81,270 um^2 | 81,596 um^2 | 81,575 um^2 | 26,873 um^2 | |
 | macros | 64 fakeram7_2048x39, 6 fakeregfile_32x46 | as before | as before | 8 fakeram7_2048x39 | |
 | macro area | 217,380 um^2 | 217,380 um^2 | 217,380 um^2 | 27,096 um^2 | |
 | SF bits per tracked line (netlist macros) | 39.00 | 39.00 | 39.00 | 39.00 | at most 40 |
-| buffers added on high-fanout nets | 52,362 | 52,307 | 51,995 | 16,355 | |
-| worst slack at 2,222 ps | -172.0 ps | -222.0 ps | -243.1 ps | +262.6 ps (no failing endpoint) | 0 or more |
+| buffers added on high-fanout nets | 52,362 | 52,307 | 51,995 | 16,688 | |
+| worst slack at 2,222 ps | -172.0 ps | -222.0 ps | -243.1 ps | +375.7 ps (no failing endpoint) | 0 or more |
 | total negative slack | -2,105 ps | -26,179 ps | -26,033 ps | 0 | 0 |
 | failing endpoints | 28 | 276 | 237 | 0 | 0 |
 
@@ -444,9 +443,9 @@ The worst 18 are grant reservation counts of nhn_ingress_grant (-243.1 ps, 58 ce
 on paths that start at a stage valid register of nhn_req_pipe and run through the
 request slots into the counts. 75 request registers of nhn_ingress_slots (-151.4 ps)
 and 144 class arbiter masks (-135.8 ps) fail from an owed-grant count through the grant
-choice. The small build meets setup before placement at c6df95a, with 262.6 ps to spare
-on its worst path, from the ingress request valid register through the grant choice
-into a class arbiter mask.
+choice. The small build meets setup before placement, with 375.7 ps to spare at
+913ac3b (262.6 ps at c6df95a), on its worst path from the ingress request valid register
+through the grant choice into the offer register.
 
 nhn_ingress was also synthesized alone in the large build (`NHN_UNIT=nhn_ingress`, the
 flow's synthesis with syn/config.mk, timed with syn/timing.tcl and the port budgets of
@@ -473,25 +472,26 @@ not the pure retiming it was meant to be, and the cause was not found.
 
 Per unit, from the full runs (`make synth`):
 
-| unit | large, 2114e38 | large, c6df95a | large, 913ac3b | small, c6df95a |
-|---|---|---|---|---|
-| u_trackers | 171,337 cells, 17,944 um^2 | 167,764 cells, 17,808 um^2 | 169,100 cells, 17,867 um^2 | 36,136 cells, 3,895 um^2 |
-| u_snoop | 57,945 cells, 8,133 um^2 | 58,559 cells, 8,221 um^2 | 58,559 cells, 8,221 um^2 | 9,393 cells, 1,295 um^2 |
-| u_data_path | 173,448 cells, 23,293 um^2 | 174,672 cells, 23,348 um^2 | 173,856 cells, 23,298 um^2 | 67,426 cells, 9,370 um^2 |
-| u_io_port | 70,127 cells, 8,684 um^2 | 69,862 cells, 8,678 um^2 | 70,096 cells, 8,680 um^2 | 42,497 cells, 5,578 um^2 |
-| u_req_pipe | 58,795 cells, 8,126 um^2 | 58,073 cells, 8,048 um^2 | 58,046 cells, 8,047 um^2 | 12,721 cells, 1,836 um^2 |
-| u_mem_port | 51,440 cells, 6,625 um^2 | 51,408 cells, 6,608 um^2 | 51,220 cells, 6,604 um^2 | 16,355 cells, 2,098 um^2 |
-| u_ingress | 33,384 cells, 4,498 um^2 | 36,620 cells, 4,891 um^2 | 35,912 cells, 4,836 um^2 | 12,313 cells, 1,662 um^2 |
-| u_rsp_out | 18,083 cells, 2,539 um^2 | 17,964 cells, 2,568 um^2 | 18,251 cells, 2,545 um^2 | 4,180 cells, 598 um^2 |
-| u_rsp_in | 6,662 cells, 911 um^2 | 6,515 cells, 906 um^2 | 6,646 cells, 910 um^2 | 1,462 cells, 204 um^2 |
-| u_ctrl | 5,494 cells, 720 um^2 | 5,577 cells, 724 um^2 | 5,996 cells, 770 um^2 | 2,456 cells, 339 um^2 |
+| unit | large, 2114e38 | large, c6df95a | large, 913ac3b | small, c6df95a | small, 913ac3b |
+|---|---|---|---|---|---|
+| u_trackers | 171,337 cells, 17,944 um^2 | 167,764 cells, 17,808 um^2 | 169,100 cells, 17,867 um^2 | 36,136 cells, 3,895 um^2 | 35,577 cells, 3,879 um^2 |
+| u_snoop | 57,945 cells, 8,133 um^2 | 58,559 cells, 8,221 um^2 | 58,559 cells, 8,221 um^2 | 9,393 cells, 1,295 um^2 | 9,393 cells, 1,295 um^2 |
+| u_data_path | 173,448 cells, 23,293 um^2 | 174,672 cells, 23,348 um^2 | 173,856 cells, 23,298 um^2 | 67,426 cells, 9,370 um^2 | 67,773 cells, 9,399 um^2 |
+| u_io_port | 70,127 cells, 8,684 um^2 | 69,862 cells, 8,678 um^2 | 70,096 cells, 8,680 um^2 | 42,497 cells, 5,578 um^2 | 42,437 cells, 5,563 um^2 |
+| u_req_pipe | 58,795 cells, 8,126 um^2 | 58,073 cells, 8,048 um^2 | 58,046 cells, 8,047 um^2 | 12,721 cells, 1,836 um^2 | 12,769 cells, 1,838 um^2 |
+| u_mem_port | 51,440 cells, 6,625 um^2 | 51,408 cells, 6,608 um^2 | 51,220 cells, 6,604 um^2 | 16,355 cells, 2,098 um^2 | 16,061 cells, 2,085 um^2 |
+| u_ingress | 33,384 cells, 4,498 um^2 | 36,620 cells, 4,891 um^2 | 35,912 cells, 4,836 um^2 | 12,313 cells, 1,662 um^2 | 12,399 cells, 1,673 um^2 |
+| u_rsp_out | 18,083 cells, 2,539 um^2 | 17,964 cells, 2,568 um^2 | 18,251 cells, 2,545 um^2 | 4,180 cells, 598 um^2 | 4,146 cells, 596 um^2 |
+| u_rsp_in | 6,662 cells, 911 um^2 | 6,515 cells, 906 um^2 | 6,646 cells, 910 um^2 | 1,462 cells, 204 um^2 | 1,468 cells, 203 um^2 |
+| u_ctrl | 5,494 cells, 720 um^2 | 5,577 cells, 724 um^2 | 5,996 cells, 770 um^2 | 2,456 cells, 339 um^2 | 2,392 cells, 331 um^2 |
 
 The per-unit figures come from the synthesis statistics, without the macros, the few
 cells at the top level and the buffers of the timing run, so their sums differ slightly
 from the totals of the first table. The large build took about 90 minutes to synthesize
 and 20 minutes to time on the shared 8-core machine, the small build about 30 minutes
 in all. At 913ac3b, beside two layouts and a load average of 10 to 30, the large build
-took about 2 h 20 min to synthesize and 20 minutes to time.
+took about 2 h 20 min to synthesize and 20 minutes to time, and the small build 12 minutes
+in all.
 
 The shipped snoop unit picks the oldest stored snoop rather than round robin over the
 trackers. A flow synthesis of nhn_snoop alone in the large build (`NHN_UNIT=nhn_snoop`,
@@ -702,7 +702,7 @@ credit output, so that check can fail.
 
 Release 1.0 is declared only when every unit is built, both builds meet timing in `make
 synth`, `make pnr` passes, and the known issues hold no data corruption or hang. Every
-unit is built, and the small build meets timing at commit c6df95a. These are missing:
+unit is built, and the small build meets timing at commit 913ac3b. These are missing:
 
 - The large build fails setup in `make synth` by -243.1 ps at 237 endpoints of the
   ingress at commit 913ac3b, whose logic is the shipped RTL (see Synthesis and timing).
@@ -724,7 +724,7 @@ items for `make test`.
   others from an owed-grant count through the grant choice into the request registers
   and class arbiter masks. No failing path starts in nhn_trackers. The best full-build
   figure is -172.0 ps at 28 endpoints (commit 2114e38). The small build meets timing at
-  c6df95a.
+  913ac3b.
 - While I/O requests of two reserved classes both wait with no tracker of their
   classes, granted agent resends can take every tracker that frees. The specification's
   I/O bound J holds only while at most one class is below its reservation with waiting
