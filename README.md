@@ -688,12 +688,11 @@ and `irq_o` are checked for X and Z on each cycle.
 
 | check | netlist | result |
 |---|---|---|
+| `make gls` (`smoke`, seed 1) | shipped RTL (commit 6eedc88), 90,457 cells | passes |
+| `make gls-x` | shipped RTL (commit 6eedc88), 90,457 cells | passes |
 | `make gls` (`smoke`, seed 1) | RTL of commit c6df95a, 90,337 cells | passes |
 | `make gls-x` | RTL of commit c6df95a, 90,337 cells | passes |
-| `make gls` (`smoke`, seed 1) | shipped RTL, 90,064 cells | passes |
-| `make gls` (`smoke`, seed 1) with the platform's flop models | shipped RTL, 90,064 cells | fails, the first ReadShared miss granted I |
-| `make gls` (`smoke`, seeds 1 to 3) | RTL before the ingress timing changes and the oldest-first snoop pick, 90,855 cells | passes |
-| `make gls-x` | the same netlist | passes |
+| `make gls` (`smoke`, seed 1) with the platform's flop models | RTL of commit 913ac3b, 90,064 cells | fails, the first ReadShared miss granted I |
 
 With reset never asserted, the `make gls-x` bench reports X on every agent valid and
 credit output, so that check can fail.
