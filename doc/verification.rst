@@ -707,6 +707,11 @@ step the assertions proved at the steps before, so the invariants help the prope
 The split was not kept. The harness carries no data payloads and no payload bit reaches
 the model, so no bits were left to remove.
 
+The invariants of the fourth induction attempt were added to the harness and the RTL
+after these runs. With them, the ``bmc`` task with bitwuzla took 5 min 24 s in
+``.ci/run`` on commit 6eedc88, with four jobs at a load average of 3 to 9, and the
+whole formal step 5 min 25 s.
+
 Progress property results
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -172,38 +172,28 @@ the tail of its compile log. Each step prints its wall-clock time, its CPU time 
 the size of build/, and a step that fails on a full disk says so.
 
 The step times below were measured with
-`env -i PATH=$PATH HOME=$(mktemp -d) CI=true bash .ci/run` on a fresh clone of the
-shipped sources, with four jobs on an 8-core machine that ran two layout jobs beside it
-(a load average of about 6 to 10). The run passed in 2,809 s, and build/ peaked at about
-1,438 MB. No run on an idle machine or on two cores was measured.
+`env -i PATH=$PATH HOME=$(mktemp -d) CI=true bash .ci/run` on a fresh clone of commit
+6eedc88, whose sources are the shipped sources apart from the README, with four jobs on
+an 8-core machine that ran a layout, a synthesis and a gate-level build beside it (a
+load average of about 3 to 9). The run passed in 1,302 s, and build/ peaked at about
+1,664 MB. No run on an idle machine or on two cores was measured.
 
 | step | wall-clock | CPU |
 |---|---|---|
-| lint | 43 s | 60 s |
-| elab | 45 s | 58 s |
-| test (315 tests, all pass) | 685 s | 3,026 s |
-| coverage (100% of 2,510 lines and 2,044 branches, 11 of 11 cover points) | 16 s | 15 s |
-| mutants (40 CI rows, all killed) | 656 s | 1,816 s |
-| formal | 1,364 s | 1,469 s |
+| lint | 35 s | 51 s |
+| elab | 39 s | 53 s |
+| test (319 tests, all pass) | 634 s | 2,880 s |
+| coverage (100% of 2,520 lines and 2,055 branches, 11 of 11 cover points) | 14 s | 14 s |
+| mutants (40 CI rows, all killed) | 255 s | 1,338 s |
+| formal | 325 s | 411 s |
 
-The run took 47 minutes, past the half-hour aim. The formal step alone took 23 minutes,
-most of it the 18-cycle `bmc` task with the agent invariants, the I/O master and the
-progress properties. The CPU time of the run, about 107 minutes, would take well past
-the aim on two cores. In the mutants step M21 took 28 s, in line with most other
-mutants, while M23 and M27, which compile their whole bench, took 493 s and 511 s.
-
-The 18-cycle proof of the formal step now runs with bitwuzla in place of yices and
-skips the check of its reset assumption at each step. `make formal JOBS=2` on the
-sources of that change passed in 717 s of wall-clock time (468 s of CPU time) under a
-load average of 18 to 20, and its `bmc` task took 715 s (385 s of CPU time). The yices
-task it replaces had not finished after 90 minutes on the same machine, started at a
-load average of 4 that rose to 31, with its last step still running. Only the formal
-step was rerun, not the whole of `.ci/run` (doc/verification.rst, Proof time).
-
-The mutant builds were then repeated as the mutants step runs them, from a copy of the
-ccache of a CI run of the current sources, in the same environment and at a load average
-of about 38. M21 now takes 84 s of wall-clock time and 26 s of CPU time, with 189 of its
-191 C++ files served from the cache, against about 440 s before.
+The run took 22 minutes, inside the half-hour aim. Its CPU time, about 79 minutes, would
+take longer than that on two cores. The formal step's 18-cycle `bmc` task took 324 s,
+with bitwuzla in place of yices and without the check of its reset assumption at each
+step. The yices task had taken most of the 23 minutes of the formal step in the run
+before, and from 47 to over 90 minutes in later runs under heavier load
+(doc/verification.rst, Proof time). In the mutants
+step M21 took 20 s, M27 40 s and M23, which still compiles its whole bench, 164 s.
 
 M23 and M27 were timed on the RTL of commit 913ac3b with
 `make mutants BUILD_DIR=build-mutants JOBS=2 MUTANTS_ARGS="M23 M27"`, each time after a
@@ -786,11 +776,11 @@ items for `make test`.
 - At the fast corner (BC), OpenSTA reports that the timing arcs of the XOR and XNOR
   cells of the platform's FF library are not found in the SS library cells (STA-1111),
   so the fast-corner delays of those cells are in doubt.
-- `.ci/run` has met the half-hour aim in no measured run (the last took 47 minutes with
-  four jobs, 23 of them in the formal step), and every run was measured on a shared
-  machine under load. M23 closes a combinational loop in nhn_snoop, which adds scheduler
-  triggers to the model class, so it still compiles its whole bench in the mutants step
-  (529 s with two jobs at a load average of about 32).
+- `.ci/run` took 22 minutes with four jobs in its last run, at a load average of 3 to 9,
+  and about 79 minutes of CPU time, so on two cores it would take past the half-hour
+  aim. No run on an idle machine or on two cores was measured. M23 closes a
+  combinational loop in nhn_snoop, which adds scheduler triggers to the model class, so
+  it still compiles its whole bench in the mutants step (164 s in that run).
 - The retry monitor measures H and S at the ports from above: a request's hold from its
   REQ, and a line operation's hold as its whole I/O burst. Tests that hold responses or
   run long bursts on purpose therefore raise the grant bound far above the wait it
