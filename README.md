@@ -586,27 +586,28 @@ router DRC violation, or on negative setup or hold slack at either corner
 #### Results
 
 Seven units pass `make pnr` with the floorplan above (`make pnr PNR_UNITS=...` for
-each). nhn_ctrl, nhn_rsp_in, nhn_rsp_out, nhn_snoop, nhn_mem_port and nhn_ingress were
-run on commit 208a20a at a load average of about 6 to 10, and nhn_trackers on commit
-913ac3b at a load average of about 15 to 30. For nhn_trackers and the first five the
-logic that synthesis reads is the shipped RTL, because the later commits add only
-invariants and checks to them. The nhn_ingress of 208a20a lacks the stall flag of the
-grant round robin, a register per agent that the shipped RTL adds, and the shipped
-nhn_ingress has not been laid out.
+each). nhn_ctrl, nhn_rsp_in, nhn_rsp_out, nhn_snoop and nhn_mem_port were run on commit
+208a20a at a load average of about 6 to 10, nhn_trackers on commit 913ac3b at a load
+average of about 15 to 30, and nhn_ingress on commit 6eedc88 at a load average of about
+3 to 9. For every one of them the logic that synthesis reads is the shipped RTL, because
+the later commits add only invariants and checks to these units. nhn_ingress took
+35 minutes in all, and its detailed routing passes ended with 2,004, 230, 101 and 0
+violations. An earlier layout of nhn_ingress, on the RTL before the stall flag of the
+grant round robin, also passed.
 
 | figure (`make pnr`) | nhn_ctrl | nhn_rsp_in | nhn_rsp_out | nhn_snoop | nhn_mem_port | nhn_trackers | nhn_ingress |
 |---|---|---|---|---|---|---|---|
-| standard cells | 2,414 | 677 | 1,993 | 2,635 | 8,087 | 7,199 | 7,945 |
-| standard-cell area | 312.4 um^2 | 96.2 um^2 | 289.8 um^2 | 346.3 um^2 | 1,053.6 um^2 | 868.6 um^2 | 1,092.2 um^2 |
-| core area | 917.7 um^2 | 310.8 um^2 | 919.4 um^2 | 1,039.3 um^2 | 6,021.4 um^2 | 2,729.5 um^2 | 3,382.3 um^2 |
-| die area | 1,049.6 um^2 | 391.5 um^2 | 1,053.5 um^2 | 1,182.3 um^2 | 6,362.8 um^2 | 2,962.4 um^2 | 3,637.8 um^2 |
+| standard cells | 2,414 | 677 | 1,993 | 2,635 | 8,087 | 7,199 | 7,984 |
+| standard-cell area | 312.4 um^2 | 96.2 um^2 | 289.8 um^2 | 346.3 um^2 | 1,053.6 um^2 | 868.6 um^2 | 1,101.8 um^2 |
+| core area | 917.7 um^2 | 310.8 um^2 | 919.4 um^2 | 1,039.3 um^2 | 6,021.4 um^2 | 2,729.5 um^2 | 3,410.7 um^2 |
+| die area | 1,049.6 um^2 | 391.5 um^2 | 1,053.5 um^2 | 1,182.3 um^2 | 6,362.8 um^2 | 2,962.4 um^2 | 3,664.5 um^2 |
 | utilization | 34.0% | 31.0% | 31.5% | 33.3% | 17.5% | 31.8% | 32.3% |
-| nets routed, unrouted | 3,080, 0 | 799, 0 | 2,134, 0 | 2,990, 0 | 9,075, 0 | 8,096, 0 | 8,778, 0 |
+| nets routed, unrouted | 3,080, 0 | 799, 0 | 2,134, 0 | 2,990, 0 | 9,075, 0 | 8,096, 0 | 8,825, 0 |
 | router DRC violations | 0 | 0 | 0 | 0 | 0 | 0 | 0 |
-| worst setup slack, WC | 657.2 ps | 986.1 ps | 703.7 ps | 687.5 ps | 544.1 ps | 284.3 ps | 32.7 ps |
-| worst hold slack, WC | 11.6 ps | 20.2 ps | 9.5 ps | 15.4 ps | 25.0 ps | 23.4 ps | 24.4 ps |
-| worst setup slack, BC | 845.6 ps | 1,300.3 ps | 805.4 ps | 796.5 ps | 734.9 ps | 613.9 ps | 496.3 ps |
-| worst hold slack, BC | 29.1 ps | 38.4 ps | 38.6 ps | 37.8 ps | 37.1 ps | 36.0 ps | 37.3 ps |
+| worst setup slack, WC | 657.2 ps | 986.1 ps | 703.7 ps | 687.5 ps | 544.1 ps | 284.3 ps | 44.8 ps |
+| worst hold slack, WC | 11.6 ps | 20.2 ps | 9.5 ps | 15.4 ps | 25.0 ps | 23.4 ps | 25.5 ps |
+| worst setup slack, BC | 845.6 ps | 1,300.3 ps | 805.4 ps | 796.5 ps | 734.9 ps | 613.9 ps | 501.3 ps |
+| worst hold slack, BC | 29.1 ps | 38.4 ps | 38.6 ps | 37.8 ps | 37.1 ps | 36.0 ps | 36.8 ps |
 
 nhn_trackers, which had not finished detailed routing in two earlier attempts, took
 88 minutes of detailed routing at a load average of 15 to 30. Its five passes ended
@@ -696,7 +697,7 @@ unit is built, and the small build meets timing at commit 913ac3b. These are mis
 - The large build fails setup in `make synth` by -243.1 ps at 237 endpoints of the
   ingress at commit 913ac3b, whose logic is the shipped RTL (see Synthesis and timing).
 - `make pnr` passes for seven units. nhn_req_pipe, nhn_io_port and nhn_data_path have
-  no routed layout, and the shipped nhn_ingress has not been laid out (see Layout).
+  no routed layout (see Layout).
 - The known issues hold one wait that no bound is shown for: I/O requests of two
   reserved classes that may lose every freed tracker to granted agent resends, read
   from the logic and not seen in simulation.
@@ -761,9 +762,9 @@ items for `make test`.
   that only the I/O write can have sent. When none of these shows it, which needs a
   full-line write, both values stay possible until a transfer of the line shows which
   one the home took. The random I/O tests print the count as `RESULT io_writes`.
-- `make pnr` passes for nhn_ctrl, nhn_rsp_in, nhn_rsp_out, nhn_snoop, nhn_mem_port and
-  nhn_trackers on their shipped logic, and for nhn_ingress on the RTL before its stall
-  flag, with the floorplan of syn/config.mk. Three units have no routed layout.
+- `make pnr` passes for nhn_ctrl, nhn_rsp_in, nhn_rsp_out, nhn_snoop, nhn_mem_port,
+  nhn_trackers and nhn_ingress on their shipped logic, with the floorplan of
+  syn/config.mk. Three units have no routed layout.
   nhn_req_pipe met timing through global routing and was stopped in detailed routing,
   with 815 violations in its second pass, the best of three attempts. nhn_io_port,
   laid out once, met timing through global routing (+690.8 ps at WC) and was stopped in
