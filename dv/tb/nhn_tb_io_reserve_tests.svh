@@ -105,12 +105,6 @@
       return IoReqCredits * (grant_wait + hold_max + 2 * (NumClasses - 1) * bound_hs) + 6;
     endfunction
 
-    function int unsigned agent_grant_total(bit classes[NumClasses]);
-      int unsigned total = 0;
-      foreach (retry_stats.grants[a, c]) if (classes[c]) total += retry_stats.grants[a][c];
-      return total;
-    endfunction
-
     function int unsigned agent_resend_total(bit classes[NumClasses]);
       int unsigned total = 0;
       foreach (retry_stats.resends[a, c]) if (classes[c]) total += retry_stats.resends[a][c];
@@ -189,7 +183,7 @@
       reserve_io_on = 1;
       reserve_measure();
       while (flood_cycles < most_cycles) begin
-        int unsigned grants_before = agent_grant_total(agent_classes);
+        int unsigned grants_before = class_grants(agent_classes);
         int unsigned resends_before = agent_resend_total(agent_classes);
         bit served = flood_cycles >= least_cycles;
         flood_cycle();
@@ -199,7 +193,7 @@
         if (flood_cycles % 500 == 0) reserve_measure();
         if (reserve_io_waiting(0) && reserve_io_waiting(1)) begin
           both_online++;
-          grants_while_both += agent_grant_total(agent_classes) - grants_before;
+          grants_while_both += class_grants(agent_classes) - grants_before;
           resends_while_both += agent_resend_total(agent_classes) - resends_before;
         end
         foreach (reserve_open[k]) begin
