@@ -4,7 +4,8 @@ Design review
 The plan was reviewed twice against the requirements before the RTL was written.
 Findings R1 to R12 come from the first review and S1 to S6 from the second. Every
 finding was shown with a failing case and is resolved in the plan and the interface
-specification. Tests are named ``<build>/<test>`` as listed in ``dv/tb/tests.list``.
+specification. Tests are named ``<build>/<test>`` as listed in ``dv/tb/tests.list``
+and, for the unit benches, ``dv/unit/tests.list``.
 The model counterexamples and their tests are listed in
 the model results document.
 
@@ -61,9 +62,10 @@ the model results document.
        completes only after that.
      - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW
        backpressure, then a read of the line), ``large/r5_io_write_held`` and
-       ``small/r5_io_write_held`` for an I/O write, and ``large/atomic_counter_held``,
-       ``small/atomic_counter_held``, ``large/atomic_counter`` and ``small/atomic_counter``
-       (every agent adds to one counter while AW is held)
+       ``small/r5_io_write_held`` for an I/O write, ``large/atomic_counter_held`` and
+       ``small/atomic_counter_held`` (every agent adds to one counter while AW is
+       held), and ``large/atomic_counter`` and ``small/atomic_counter`` (the same
+       counter with AW not held)
    * - R6
      - A retried WriteBackFull loses its grant when the agent is disconnected,
        the sweep removes the agent, and a later read returns stale memory.
