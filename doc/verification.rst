@@ -130,7 +130,7 @@ The bounds are the specification's figures for the formal build, which the inter
 specification gives under Completion and Grant bound. The grant figure is stated with
 the I/O port idle, so a wait that overlaps an I/O burst is not held to it. The
 counters of ``completes`` and ``granted`` start when a request is sent or retried, so
-no proof of 18 or 29 cycles can break them. The progress properties below split them
+no proof of 18 or 32 cycles can break them. The progress properties below split them
 into phases short enough for the proofs to reach.
 
 Progress properties
