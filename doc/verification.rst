@@ -537,8 +537,8 @@ Results
 The times are wall-clock times on a shared machine of eight cores that also ran two
 layouts, a synthesis and other builds, with the load average during the run. Where the
 load changed the wall-clock time most, the CPU time of the proof is given too. The
-``bmc``, Verilator and ``deep`` rows were run on the commit that gave the ``bmc`` and
-``deep`` tasks bitwuzla. Both ``prove`` rows ran beside a ``make formal`` under a load
+``bmc``, Verilator and ``deep`` rows were run on commit b2a24d2, which gave the ``bmc``
+and ``deep`` tasks bitwuzla. Both ``prove`` rows ran beside a ``make formal`` under a load
 average of 20 to 30. The other rows are older and ran under a load average of 20 to
 25, about 34 for ``make formal`` with the agent invariants, or 30 to 44 for the bound
 and I/O rows.
