@@ -1156,13 +1156,12 @@ The test plan's cover points are SVA cover properties in
 Results
 ~~~~~~~
 
-The figures below are those of ``make coverage`` in a ``.ci/run`` on a fresh clone. They
-merge the data of 310 of the 313 tests of the plan, unit benches included. The three
-tests that fail as listed known issues (``retry_drain_reserve`` in both builds and
-``agent_bound_io_waiting`` in the small build) leave no data. The benches are built with
-``--output-split-cfuncs 1000`` and ``OPT_SLOW=-O0``, because without them the coverage
-registration function of the large testbench alone did not compile within 90 minutes.
-Exclusions and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 points).
+The figures below are those of ``make coverage`` in a ``.ci/run`` on a fresh clone of
+commit 6eedc88. They merge the data of all 319 tests of the plan, unit benches included,
+and all of them passed. The benches are built with ``--output-split-cfuncs 1000``
+and ``OPT_SLOW=-O0``, because without them the coverage registration function of the
+large testbench alone did not compile within 90 minutes. Exclusions and their reasons
+are listed in ``dv/coverage_exclusions.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -1173,17 +1172,17 @@ Exclusions and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 po
      - Figure
      - Goal
    * - Lines
-     - 2445
-     - 2445
+     - 2520
+     - 2520
      - 100.0%
      - 90%
    * - Branches
-     - 2013
-     - 2013
+     - 2055
+     - 2055
      - 100.0%
      - 90%
 
-Every cover point is
+All 11 cover points are
 hit. The I/O slot reservation is counted by the cover points ``c_io_reserve_*`` in
 ``dv/cover/nhn_cover_io_slots.sv``, because the line counters of the arms of
 ``slot_reserve`` that end in a return never count.
