@@ -146,8 +146,10 @@ from the design: the pipeline never stalls after P0, a woken successor inherits 
 predecessor's way pin, and P0 holds an eviction tracker for a parked replay, so no
 tracker passes the pipeline a third time. The other limits were set above the longest
 phase of the Verilator runs (seeds 1 to 4 of 200,000 cycles, half of them with I/O
-bursts), by 10% to 25% or at least a few cycles. Each property is asserted as
-``f_<name>`` in the proofs and as ``a_formal_<name>`` in Verilator.
+bursts), by 10% to 25% or at least a few cycles. The longest phases in the table are
+those of the same four seeds rerun on commit 86ed8c8, where ``promote_bound`` is left
+with a margin of 2 cycles. Each property is asserted as ``f_<name>`` in the proofs and
+as ``a_formal_<name>`` in Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -176,31 +178,31 @@ bursts), by 10% to 25% or at least a few cycles. Each property is asserted as
    * - ``chain_bound``
      - A tracker in ``TRK_CHAIN``.
      - 40
-     - 32
+     - 35
    * - ``exec_bound``
      - A tracker in ``TRK_EXEC``.
      - 48
-     - 39
+     - 38
    * - ``admit_bound``
      - A request in admission.
      - 112
-     - 100
+     - 81
    * - ``deliver_bound``
      - A request in delivery.
      - 60
-     - 51
+     - 16
    * - ``promote_bound``
      - An owed grant after its first 64 cycles, with no I/O burst in flight.
      - 40
-     - 29
+     - 38
    * - ``gap_bound``
      - Cycles without a CreditGrant while a grant is owed, with no I/O burst in
        flight.
      - 40
      - 35
 
-Limits and the longest phases seen are in cycles unless stated. The long admissions
-and deliveries were all Evicts.
+Limits and the longest phases seen are in cycles unless stated. In the runs that the
+limits were set from, the long admissions and deliveries were all Evicts.
 
 Completion and grant bounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -237,7 +239,8 @@ that bound even where its parts are proved. Except for the pass and visit limits
 limits are the longest phases seen in the Verilator runs with a margin, not figures
 derived from the design, so the specification's figure stands and the harness checks
 256 cycles. The admission and delivery limits are the first to derive from the
-design. The longest completion in the Verilator runs of seeds 1 to 4 is 100 cycles. Each sum holds only as far as its parts do, and of the
+design. The longest completion in the Verilator runs of seeds 1 to 4 on commit 86ed8c8 is
+83 cycles. Each sum holds only as far as its parts do, and of the
 parts only ``pass_bound`` is proved unbounded (see Progress property results).
 
 The first 64 cycles of the wait for an owed grant, the aging threshold after reset,
