@@ -647,9 +647,12 @@ threshold of 64 cycles and the longest tracker hold time.
 Proof time
 ~~~~~~~~~~
 
-The ``bmc`` task checks 252 assertions: the six properties, the four progress
-properties that 18 cycles can break, 99 invariants of the harness and 143 of the RTL.
-The Yosys front end (read_slang, prep and the SMT-LIBv2 model) took 82 s of it at a
+The ``bmc`` task checks 337 assertions on commit 86ed8c8: the six properties, the four
+progress properties that 18 cycles can break, 150 invariants of the harness and 177 of
+the RTL, counted in the task's model after ``prep`` and its ``chformal`` steps. The
+engine comparison below was recorded in commit 26f3584, before the invariants of the
+fourth induction attempt, when the task checked 252 (99 invariants of the harness and
+143 of the RTL). The Yosys front end (read_slang, prep and the SMT-LIBv2 model) took 82 s of it at a
 load average of 4. With yices, steps 0 to 12 took 3.5 min together, and from step 13
 on each step took several times as long as the one before. The engines were compared
 on the whole task, side by side, from a load average of 4 that rose to 31 within
