@@ -111,7 +111,7 @@ the model results document.
        ``retry_reserve_zero`` and ``retry_reserve_two`` in both builds (one class busy
        alone holds every tracker outside the eviction reserve, and a class with demand
        gets its reservation). The grant bound is checked by the Verilator run of the proof
-       harness (``make formal``); the bounded proof is too shallow to reach it
+       harness (``make formal``), because the bounded proof is too shallow to reach it
    * - R11
      - Read at P0 and write at P4 on one bank port collide on sequential streams,
        capping the pipeline at 0.8 passes per cycle.
