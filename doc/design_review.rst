@@ -74,8 +74,8 @@ the model results document.
        waits for completion before the sweep.
      - ``large/ctrl/connect``, ``small/ctrl/connect`` (no sweep while the agent holds a
        request, grant, transaction or owed snoop response), and ``large/connect_mission``,
-       ``small/connect_mission`` (an agent disconnecting with a retried WriteBackFull and
-       an unanswered snoop; the written data reaches memory)
+       ``small/connect_mission`` (an agent disconnects with a retried WriteBackFull and
+       an unanswered snoop, and the written data reaches memory)
    * - R7
      - An idle agent is disconnected and reconnected and receives its credits
        twice, so its third request overruns the buffer.
