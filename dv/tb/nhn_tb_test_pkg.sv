@@ -2445,21 +2445,43 @@ package nhn_tb_test_pkg;
       nhn_tb_txn txn;
       line_t line = line_at(90, 3);
       int unsigned rounds = 6;
-      line_data_t start_value;
-      line_data_t after;
+      int unsigned total = rounds * NumAgents;
+      line_data_t prior;
+      word_t start_value;
+      word_t counted;
+      bit seen[word_t];
       wait_init();
       mark_errors();
-      start_value = env.model.value(line);
+      prior = mem_read(line);
+      start_value = prior[7*64+:64];
+
+      // each add of a round returns a distinct count of that round
       for (int round = 0; round < int'(rounds); round++) begin
         foreach (env.agents[a]) txns.push_back(env.agents[a].atomic(REQ_ATOMIC_ADD, line, 3'd7, 64'd1));
         foreach (txns[k]) wait_done(txns[k], 20000);
+        foreach (txns[k]) begin
+          counted = txns[k].old_value - start_value;
+          if (!txns[k].got_data || txns[k].err)
+            fail($sformatf("round %0d: agent %0d add ended without CompData or with err", round,
+                           txns[k].agent));
+          else if (counted < 64'(round * NumAgents) || counted >= 64'((round + 1) * NumAgents))
+            fail($sformatf("round %0d: agent %0d add returned %h, outside %h to %h", round,
+                           txns[k].agent, txns[k].old_value, start_value + 64'(round * NumAgents),
+                           start_value + 64'((round + 1) * NumAgents - 1)));
+          else if (seen.exists(txns[k].old_value))
+            fail($sformatf("round %0d: agent %0d add returned %h a second time", round,
+                           txns[k].agent, txns[k].old_value));
+          seen[txns[k].old_value] = 1;
+        end
         txns.delete();
       end
-      after = env.model.value(line);
-      if (after[7*64+:64] != start_value[7*64+:64] + 64'(rounds * NumAgents))
-        fail($sformatf("shared counter reads %h after %0d adds to %h", after[7*64+:64],
-                       rounds * NumAgents, start_value[7*64+:64]));
+
+      // the sum as the home returns it
       run(0, REQ_READ_SHARED, line, txn);
+      if (!txn.got_data || txn.err) fail("ReadShared of the counter: no CompData or an error");
+      else if (txn.data[7*64+:64] != start_value + 64'(total))
+        fail($sformatf("shared counter reads %h after %0d adds to %h, expected %h",
+                       txn.data[7*64+:64], total, start_value, start_value + 64'(total)));
       finish_traffic();
       expect_no_report("shared counter");
     endtask
