@@ -372,7 +372,11 @@ task test_retry_drain_reserve();
   foreach (refused[c]) begin
     if (!refused[c].retried) fail($sformatf("class %0d request was not refused", c));
     if (refused[c].done) fail($sformatf("class %0d request completed before a tracker freed", c));
-    grant_cycle[c] = retry_stats.grant_of_resend[NumAgents-1-c][refused[c].send_cycle];
+    grant_cycle[c] = 0;
+    if (!retry_stats.grant_of_resend.exists(NumAgents - 1 - c) ||
+        !retry_stats.grant_of_resend[NumAgents-1-c].exists(refused[c].send_cycle))
+      fail($sformatf("class %0d request: resend without a matching CreditGrant", c));
+    else grant_cycle[c] = retry_stats.grant_of_resend[NumAgents-1-c][refused[c].send_cycle];
   end
   $display("RESULT drained trackers: class 0 sent in cycle %0d, CreditGrant cycles %0d %0d %0d %0d",
            first_sent[0], grant_cycle[0], grant_cycle[1], grant_cycle[2], grant_cycle[3]);
