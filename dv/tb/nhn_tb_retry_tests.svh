@@ -490,6 +490,8 @@ task test_retry_reserve_classes();
   wait_cycles(300);
   $display("RESULT reserve classes: CreditGrants of classes 0, 1 and 3 after the second pin freed %0d",
            class_grants(short_classes));
+  if (class_grants(short_classes) == 0)
+    fail("no CreditGrant of classes 0, 1 or 3 within 300 cycles of the second pin freeing");
   env.agents[pinner].hold_ack = 0;
   foreach (pins[k]) wait_done(pins[k]);
   foreach (refused[k]) wait_done(refused[k]);
