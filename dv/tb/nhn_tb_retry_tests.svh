@@ -129,8 +129,12 @@ endfunction
 function void expect_bound(string what, bit classes[NumClasses], longint unsigned hold = 0,
                            longint unsigned resend = 0);
   longint unsigned worst[NumClasses];
+  longint unsigned done_bound;
+  string done_note = "";
   bit given = hold != 0;
   measure_hold();
+  done_bound = given ? resend + 2 * hold : retry_stats.resend_max + 2 * hold_max;
+  if (!given) done_note = " unchecked";
   if (given) begin
     bound_hs = hold + resend;
     $display("RESULT %s bound from H %0d S %0d", what, hold, resend);
@@ -149,21 +153,21 @@ function void expect_bound(string what, bit classes[NumClasses], longint unsigne
     if (ack_cycle(txn) - granted > worst[txn.qos]) worst[txn.qos] = ack_cycle(txn) - granted;
   end
   // A granted request completes within S + H of its CreditGrant by the definitions of S and
-  // H, since H includes the time it waits in its slot, so that rule is judged only against a
-  // given H and S.
+  // H, since H includes the time it waits in its slot, so the S + 2H rule is judged only
+  // against a given H and S.
   for (int c = 0; c < NumClasses; c++) begin
     $display(
-        "RESULT %s class %0d RetryAck %0d grant wait max %0d mean %0d bound %0d, done after CreditGrant max %0d bound %0d, class gap %0d bound %0d, reservation span %0d bound %0d, other agents first %0d",
+        "RESULT %s class %0d RetryAck %0d grant wait max %0d mean %0d bound %0d, done after CreditGrant max %0d bound %0d%s, class gap %0d bound %0d, reservation span %0d bound %0d, other agents first %0d",
         what, c, retry_stats.class_retries(c), retry_stats.wait_max[c],
         retry_stats.wait_count[c] ? retry_stats.wait_sum[c] / retry_stats.wait_count[c] : 0,
-        grant_bound(c), worst[c], given ? resend + 2 * hold : bound_hs, retry_stats.span_one[c],
+        grant_bound(c), worst[c], done_bound, done_note, retry_stats.span_one[c],
         class_bound(c), retry_stats.span_reserve[c], 2 * bound_hs, retry_stats.others_max[c]);
     if (!classes[c]) continue;
     if (retry_stats.wait_count[c] == 0)
       fail($sformatf("%s: class %0d was never retried, so the case was not reached", what, c));
-    if (given && worst[c] > resend + 2 * hold)
+    if (given && worst[c] > done_bound)
       fail($sformatf("%s: a class %0d granted request completed %0d cycles after its CreditGrant, bound %0d",
-                     what, c, worst[c], resend + 2 * hold));
+                     what, c, worst[c], done_bound));
     if (retry_stats.wait_max[c] > grant_bound(c))
       fail($sformatf("%s: class %0d waited %0d cycles for a grant, bound %0d", what, c,
                      retry_stats.wait_max[c], grant_bound(c)));
