@@ -24,7 +24,6 @@ package nhn_tb_io_test_pkg;
       return super.test_cycle_limit(name);
     endfunction
 
-
     function addr_t line_addr(line_t line, int unsigned offset = 0);
       return {line, LineOffW'(offset)};
     endfunction
@@ -470,7 +469,7 @@ package nhn_tb_io_test_pkg;
       wait_reports(200);
       expect_report("I/O read error", ERR_MEM_READ, IoSrc, ADDR_LINE_OR_BYTE, line_addr(line));
 
-      // a partial write to an uncached line whose memory read fails is not written (R8)
+      // design review R8: a partial write to an uncached line whose read fails is not written
       line = line_at(91, 4);
       old_data = mem_read(line);
       writes_before = aw_total(line);
@@ -616,7 +615,7 @@ package nhn_tb_io_test_pkg;
       io_finish();
     endtask
 
-    // second review case 2: reads hold every slot while a write waits for its data
+    // design review S2: reads hold every slot while a write waits for its data
     task test_s2_io_write_slot();
       nhn_tb_io_burst reads[$];
       nhn_tb_io_burst writes[$];
@@ -659,7 +658,7 @@ package nhn_tb_io_test_pkg;
       io_finish();
     endtask
 
-    // second review case 5: same-line I/O operations keep their order through retries and classes
+    // design review S5: same-line I/O operations keep their order through retries and classes
     task test_s5_io_same_line();
       nhn_tb_io_burst first;
       nhn_tb_io_burst second;
@@ -714,7 +713,7 @@ package nhn_tb_io_test_pkg;
           others.push_back(issue(a, REQ_READ_SHARED, line_at(710 + k, a)));
       foreach (others[k]) wait_done(others[k], 3000);
       if (burst.done || tail.done) fail("R3: I/O read done while the owner held its snoop");
-      if (burst.r_seen != 0) fail("R3: R beats of the first line old_data its data");
+      if (burst.r_seen != 0) fail("R3: R beats sent before the owner answered its snoop");
       env.agents[0].hold_snp = 0;
       io_wait(burst);
       io_wait(tail);
