@@ -61,9 +61,12 @@ the model results document.
        completes only after that.
      - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW
        backpressure, then a read of the line), ``large/r5_io_write_held`` and
-       ``small/r5_io_write_held`` for an I/O write, and ``large/atomic_counter_held``,
-       ``small/atomic_counter_held``, ``large/atomic_counter`` and ``small/atomic_counter``
-       (every agent adds to one counter while AW is held)
+       ``small/r5_io_write_held`` for an I/O write, ``large/atomic_counter_held`` and
+       ``small/atomic_counter_held`` (every agent adds to one counter while AW is held),
+       ``large/r5_counter_table_full`` and ``small/r5_counter_table_full`` (the same
+       adds while write-backs waiting for B hold every write-tracking entry, and then
+       while AW is held), and ``large/atomic_counter``, ``small/atomic_counter`` (the
+       counter without backpressure)
    * - R6
      - A retried WriteBackFull loses its grant when the agent is disconnected,
        the sweep removes the agent, and a later read returns stale memory.

@@ -257,7 +257,7 @@ module nhn_tb_axi_mem
       end
       if (!(bvalid_o && !bready_i)) begin
         bvalid_o <= 1'b0;
-        pick_index = choose(writes, cycle + 1, mem_fixed);
+        pick_index = mem_hold_b ? -1 : choose(writes, cycle + 1, mem_fixed);
         if (pick_index >= 0 && !ready_draw()) begin
           stall("B");
         end else if (pick_index >= 0) begin

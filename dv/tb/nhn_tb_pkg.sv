@@ -65,6 +65,7 @@ package nhn_tb_pkg;
   int unsigned mem_rerr_pct = 0;
   int unsigned mem_berr_pct = 0;
   bit mem_hold_aw;
+  bit mem_hold_b;
   int unsigned mem_rerr_count;
   int unsigned mem_berr_count;
   bit mem_rerr_line[line_t];

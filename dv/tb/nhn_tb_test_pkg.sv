@@ -501,6 +501,7 @@ package nhn_tb_test_pkg;
         foreach (env.agents[a].wire_q[k]) env.agents[a].wire_q[k].hold = 0;
       end
       mem_hold_aw = 0;
+      mem_hold_b = 0;
       wait_quiet(30000);
       foreach (env.agents[a]) begin
         foreach (env.agents[a].cache[line]) begin

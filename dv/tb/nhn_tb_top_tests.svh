@@ -1,6 +1,7 @@
     function bit is_top_test(string name);
       return name inside {"io_qos_class", "rspo_held_credit", "second_req_ack_buffered",
-                          "second_req_after_atomic", "io_write_then_agent", "random_mix"};
+                          "second_req_after_atomic", "io_write_then_agent", "random_mix",
+                          "r5_counter_table_full"};
     endfunction
 
     function int unsigned top_cycle_limit(string name);
@@ -16,6 +17,7 @@
         "second_req_after_atomic": test_second_req_after_atomic();
         "io_write_then_agent": test_io_write_then_agent();
         "random_mix": test_random_mix();
+        "r5_counter_table_full": test_r5_counter_table_full();
         default: found = 0;
       endcase
     endtask
@@ -413,6 +415,107 @@
       mem_hold_aw = 1;
       foreach (reads[k]) writes.push_back(issue(reads[k].agent, REQ_WRITE_BACK_FULL, lines[k]));
       wait_cycles(300);
+    endtask
+
+    // adds to the counter that have returned their CompData
+    function int unsigned adds_done(nhn_tb_txn adds[$]);
+      int unsigned done = 0;
+      foreach (adds[k]) if (adds[k].done) done++;
+      return done;
+    endfunction
+
+    // Every agent adds to one counter while write-backs that wait for their B hold every
+    // write-tracking entry, and then while AW is held. The line stays blocked until an add's
+    // write holds an entry, and the next add reads memory only after that write's B, so at
+    // most one add returns in each phase (design review R5).
+    task test_r5_counter_table_full();
+      line_t line = line_at(1960, 34);
+      int word = 5;
+      int unsigned rounds = (NumAgents > 4) ? 1 : 3;
+      word_t start_value = 64'hffff_ffff_ffff_fffa;
+      word_t counted;
+      bit seen[word_t];
+      nhn_tb_txn txn;
+      wait_init();
+      mark_errors();
+      run_atomic(0, REQ_ATOMIC_SWAP, line, word, start_value, '0, txn);
+      wait_memory(50);
+
+      for (int round = 0; round < int'(rounds); round++) begin
+        nhn_tb_txn reads[$];
+        nhn_tb_txn writes[$];
+        nhn_tb_txn adds[$];
+        line_t lines[$];
+        int unsigned full_done;
+        int unsigned held_done;
+
+        // write-backs held at B, two more than there are entries
+        for (int k = 0; k < NumWriteTrack + 2; k++) begin
+          lines.push_back(line_at(1200 + k, 35 + round));
+          reads.push_back(issue(k % NumAgents, REQ_READ_UNIQUE, lines[k]));
+        end
+        foreach (reads[k]) begin
+          wait_done(reads[k]);
+          if (!env.agents[reads[k].agent].store(lines[k])) fail("setup: store refused");
+        end
+        mem_hold_b = 1;
+        foreach (reads[k]) writes.push_back(issue(reads[k].agent, REQ_WRITE_BACK_FULL, lines[k]));
+        wait_cycles(400);
+        $display("RESULT r5_counter_table_full round %0d writes awaiting B %0d, entries %0d", round,
+                 mem_writes_pending, NumWriteTrack);
+        if (mem_writes_pending < NumWriteTrack)
+          fail($sformatf("case not reached: %0d writes awaiting B, %0d entries", mem_writes_pending,
+                         NumWriteTrack));
+        if (mem_writes_pending > NumWriteTrack)
+          fail($sformatf("%0d writes awaiting B, more than the %0d write-tracking entries",
+                         mem_writes_pending, NumWriteTrack));
+
+        // every agent adds one with the table full and AW held
+        mem_hold_aw = 1;
+        foreach (env.agents[a]) adds.push_back(issue_atomic(a, REQ_ATOMIC_ADD, line, word, 64'h1));
+        wait_cycles(400);
+        full_done = adds_done(adds);
+        if (full_done > 1)
+          fail($sformatf("round %0d: %0d adds returned while every write-tracking entry was taken",
+                         round, full_done));
+
+        // entries free, and the add's write waits for AW
+        mem_hold_b = 0;
+        wait_cycles(400);
+        held_done = adds_done(adds);
+        if (held_done > 1)
+          fail($sformatf("round %0d: %0d adds returned while AW was held", round, held_done));
+        $display("RESULT r5_counter_table_full round %0d adds returned %0d with the table full, %0d with AW held",
+                 round, full_done, held_done);
+        mem_hold_aw = 0;
+        foreach (adds[k]) wait_done(adds[k], 20000);
+        foreach (writes[k]) wait_done(writes[k], 20000);
+
+        // each add returns a distinct count of its round
+        foreach (adds[k]) begin
+          counted = adds[k].old_value - start_value;
+          if (!adds[k].got_data || adds[k].err)
+            fail($sformatf("round %0d: agent %0d add ended without CompData or with err", round, k));
+          else if (counted < word_t'(round * NumAgents) || counted >= word_t'((round + 1) * NumAgents))
+            fail($sformatf("round %0d: agent %0d add returned %h, outside the round", round, k,
+                           adds[k].old_value));
+          else if (seen.exists(adds[k].old_value))
+            fail($sformatf("round %0d: agent %0d add returned %h a second time", round, k,
+                           adds[k].old_value));
+          seen[adds[k].old_value] = 1;
+        end
+      end
+
+      // the sum as the home returns it and as memory holds it
+      run(0, REQ_READ_SHARED, line, txn);
+      if (!txn.got_data || txn.err) fail("ReadShared of the counter: no CompData or an error");
+      else if (line_word(txn.data, LineOffW'(word * 8)) != start_value + word_t'(rounds * NumAgents))
+        fail($sformatf("counter reads %h after %0d adds to %h", line_word(txn.data,
+                       LineOffW'(word * 8)), rounds * NumAgents, start_value));
+      wait_memory(100);
+      expect_memory_word(line, word, start_value + word_t'(rounds * NumAgents), "counter");
+      finish_traffic();
+      expect_no_report("shared counter with write tracking full");
     endtask
 
     // a store of one 64-bit word into a line held in M or E
