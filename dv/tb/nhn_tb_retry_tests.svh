@@ -129,8 +129,12 @@ endfunction
 function void expect_bound(string what, bit classes[NumClasses], longint unsigned hold = 0,
                            longint unsigned resend = 0);
   longint unsigned worst[NumClasses];
+  longint unsigned done_bound;
+  string done_note = "";
   bit given = hold != 0;
   measure_hold();
+  done_bound = given ? resend + 2 * hold : retry_stats.resend_max + 2 * hold_max;
+  if (!given) done_note = " unchecked";
   if (given) begin
     bound_hs = hold + resend;
     $display("RESULT %s bound from H %0d S %0d", what, hold, resend);
@@ -149,21 +153,21 @@ function void expect_bound(string what, bit classes[NumClasses], longint unsigne
     if (ack_cycle(txn) - granted > worst[txn.qos]) worst[txn.qos] = ack_cycle(txn) - granted;
   end
   // A granted request completes within S + H of its CreditGrant by the definitions of S and
-  // H, since H includes the time it waits in its slot, so that rule is judged only against a
-  // given H and S.
+  // H, since H includes the time it waits in its slot, so the S + 2H rule is judged only
+  // against a given H and S.
   for (int c = 0; c < NumClasses; c++) begin
     $display(
-        "RESULT %s class %0d RetryAck %0d grant wait max %0d mean %0d bound %0d, done after CreditGrant max %0d bound %0d, class gap %0d bound %0d, reservation span %0d bound %0d, other agents first %0d",
+        "RESULT %s class %0d RetryAck %0d grant wait max %0d mean %0d bound %0d, done after CreditGrant max %0d bound %0d%s, class gap %0d bound %0d, reservation span %0d bound %0d, other agents first %0d",
         what, c, retry_stats.class_retries(c), retry_stats.wait_max[c],
         retry_stats.wait_count[c] ? retry_stats.wait_sum[c] / retry_stats.wait_count[c] : 0,
-        grant_bound(c), worst[c], given ? resend + 2 * hold : bound_hs, retry_stats.span_one[c],
+        grant_bound(c), worst[c], done_bound, done_note, retry_stats.span_one[c],
         class_bound(c), retry_stats.span_reserve[c], 2 * bound_hs, retry_stats.others_max[c]);
     if (!classes[c]) continue;
     if (retry_stats.wait_count[c] == 0)
       fail($sformatf("%s: class %0d was never retried, so the case was not reached", what, c));
-    if (given && worst[c] > resend + 2 * hold)
+    if (given && worst[c] > done_bound)
       fail($sformatf("%s: a class %0d granted request completed %0d cycles after its CreditGrant, bound %0d",
-                     what, c, worst[c], resend + 2 * hold));
+                     what, c, worst[c], done_bound));
     if (retry_stats.wait_max[c] > grant_bound(c))
       fail($sformatf("%s: class %0d waited %0d cycles for a grant, bound %0d", what, c,
                      retry_stats.wait_max[c], grant_bound(c)));
@@ -372,7 +376,11 @@ task test_retry_drain_reserve();
   foreach (refused[c]) begin
     if (!refused[c].retried) fail($sformatf("class %0d request was not refused", c));
     if (refused[c].done) fail($sformatf("class %0d request completed before a tracker freed", c));
-    grant_cycle[c] = retry_stats.grant_of_resend[NumAgents-1-c][refused[c].send_cycle];
+    grant_cycle[c] = 0;
+    if (!retry_stats.grant_of_resend.exists(NumAgents - 1 - c) ||
+        !retry_stats.grant_of_resend[NumAgents-1-c].exists(refused[c].send_cycle))
+      fail($sformatf("class %0d request: resend without a matching CreditGrant", c));
+    else grant_cycle[c] = retry_stats.grant_of_resend[NumAgents-1-c][refused[c].send_cycle];
   end
   $display("RESULT drained trackers: class 0 sent in cycle %0d, CreditGrant cycles %0d %0d %0d %0d",
            first_sent[0], grant_cycle[0], grant_cycle[1], grant_cycle[2], grant_cycle[3]);
@@ -486,6 +494,8 @@ task test_retry_reserve_classes();
   wait_cycles(300);
   $display("RESULT reserve classes: CreditGrants of classes 0, 1 and 3 after the second pin freed %0d",
            class_grants(short_classes));
+  if (class_grants(short_classes) == 0)
+    fail("no CreditGrant of classes 0, 1 or 3 within 300 cycles of the second pin freeing");
   env.agents[pinner].hold_ack = 0;
   foreach (pins[k]) wait_done(pins[k]);
   foreach (refused[k]) wait_done(refused[k]);
