@@ -1064,16 +1064,16 @@ module nhn_formal_tb
             (flit.opcode == RSPO_COMP_DBID);
         dbid_trk[a][k] = flit.trk;
         dbid_txn[a][k] = flit.txn_id;
-        if ((k < int'(u_top.u_rsp_out.g_port[a].u_port.u_trk_queue.count_q)) &&
-            ((int'(flit.txn_id) >= NumLines) ||
-             !(flit.opcode inside {RSPO_COMP, RSPO_COMP_DBID}))) begin
-          queued_named[a] = 1'b0;
-        end
-        if ((k < int'(u_top.u_rsp_out.g_port[a].u_port.u_trk_queue.count_q)) &&
-            (int'(flit.txn_id) < NumLines) &&
-            ((flit.opcode == RSPO_COMP) || ((flit.opcode == RSPO_COMP_DBID) &&
-                                            !is_atomic(out_op_q[a][flit.txn_id])))) begin
-          queued_places[a][flit.txn_id] = queued_places[a][flit.txn_id] + place_count_t'(1);
+        if (k < int'(u_top.u_rsp_out.g_port[a].u_port.u_trk_queue.count_q)) begin
+          if ((int'(flit.txn_id) >= NumLines) ||
+              !(flit.opcode inside {RSPO_COMP, RSPO_COMP_DBID})) begin
+            queued_named[a] = 1'b0;
+          end
+          if ((int'(flit.txn_id) < NumLines) &&
+              ((flit.opcode == RSPO_COMP) ||
+               ((flit.opcode == RSPO_COMP_DBID) && !is_atomic(out_op_q[a][flit.txn_id])))) begin
+            queued_places[a][flit.txn_id] = queued_places[a][flit.txn_id] + place_count_t'(1);
+          end
         end
         ptr = (ptr == RspQueueDepth - 1) ? 0 : ptr + 1;
       end
@@ -1081,13 +1081,13 @@ module nhn_formal_tb
       ptr = int'(u_top.u_rsp_out.g_port[a].u_port.u_evict_queue.rd_ptr_q);
       for (int k = 0; k < ReqCredits; k++) begin
         automatic rspo_flit_t flit = u_top.u_rsp_out.g_port[a].u_port.u_evict_queue.mem_q[ptr];
-        if ((k < int'(u_top.u_rsp_out.g_port[a].u_port.u_evict_queue.count_q)) &&
-            ((int'(flit.txn_id) >= NumLines) || (flit.opcode != RSPO_COMP))) begin
-          queued_named[a] = 1'b0;
-        end
-        if ((k < int'(u_top.u_rsp_out.g_port[a].u_port.u_evict_queue.count_q)) &&
-            (int'(flit.txn_id) < NumLines)) begin
-          queued_places[a][flit.txn_id] = queued_places[a][flit.txn_id] + place_count_t'(1);
+        if (k < int'(u_top.u_rsp_out.g_port[a].u_port.u_evict_queue.count_q)) begin
+          if ((int'(flit.txn_id) >= NumLines) || (flit.opcode != RSPO_COMP)) begin
+            queued_named[a] = 1'b0;
+          end
+          if (int'(flit.txn_id) < NumLines) begin
+            queued_places[a][flit.txn_id] = queued_places[a][flit.txn_id] + place_count_t'(1);
+          end
         end
         ptr = (ptr == ReqCredits - 1) ? 0 : ptr + 1;
       end
@@ -1095,17 +1095,13 @@ module nhn_formal_tb
       ptr = int'(u_top.u_rsp_out.g_port[a].u_port.u_retry_queue.rd_ptr_q);
       for (int k = 0; k < RspQueueDepth; k++) begin
         automatic rspo_flit_t flit = u_top.u_rsp_out.g_port[a].u_port.u_retry_queue.mem_q[ptr];
-        if ((k < int'(u_top.u_rsp_out.g_port[a].u_port.u_retry_queue.count_q)) &&
-            (int'(flit.txn_id) >= NumLines)) begin
-          queued_named[a] = 1'b0;
-        end
-        if ((k < int'(u_top.u_rsp_out.g_port[a].u_port.u_retry_queue.count_q)) &&
-            (int'(flit.txn_id) < NumLines)) begin
-          queued_places[a][flit.txn_id] = queued_places[a][flit.txn_id] + place_count_t'(1);
-        end
-        if ((k < int'(u_top.u_rsp_out.g_port[a].u_port.u_retry_queue.count_q)) &&
-            (flit.opcode != RSPO_RETRY_ACK)) begin
-          queued_named[a] = 1'b0;
+        if (k < int'(u_top.u_rsp_out.g_port[a].u_port.u_retry_queue.count_q)) begin
+          if ((int'(flit.txn_id) >= NumLines) || (flit.opcode != RSPO_RETRY_ACK)) begin
+            queued_named[a] = 1'b0;
+          end
+          if (int'(flit.txn_id) < NumLines) begin
+            queued_places[a][flit.txn_id] = queued_places[a][flit.txn_id] + place_count_t'(1);
+          end
         end
         ptr = (ptr == RspQueueDepth - 1) ? 0 : ptr + 1;
       end
@@ -1127,16 +1123,16 @@ module nhn_formal_tb
       ptr = int'(u_top.u_rsp_in.g_agent[a].u_buffer.rd_ptr_q);
       for (int k = 0; k < RspInCredits; k++) begin
         automatic rspi_flit_t flit = u_top.u_rsp_in.g_agent[a].u_buffer.mem_q[ptr];
-        if ((k < int'(u_top.u_rsp_in.g_agent[a].u_buffer.count_q)) &&
-            (flit.opcode == RSPI_COMP_ACK)) begin
-          if (ack_buffered[a][flit.trk]) begin
+        if (k < int'(u_top.u_rsp_in.g_agent[a].u_buffer.count_q)) begin
+          if (flit.opcode == RSPI_COMP_ACK) begin
+            if (ack_buffered[a][flit.trk]) begin
+              queued_named[a] = 1'b0;
+            end
+            ack_buffered[a][flit.trk] = 1'b1;
+          end
+          if (!(flit.opcode inside {RSPI_SNP_RESP, RSPI_COMP_ACK})) begin
             queued_named[a] = 1'b0;
           end
-          ack_buffered[a][flit.trk] = 1'b1;
-        end
-        if ((k < int'(u_top.u_rsp_in.g_agent[a].u_buffer.count_q)) &&
-            !(flit.opcode inside {RSPI_SNP_RESP, RSPI_COMP_ACK})) begin
-          queued_named[a] = 1'b0;
         end
         ptr = (ptr == RspInCredits - 1) ? 0 : ptr + 1;
       end
