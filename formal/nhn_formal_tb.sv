@@ -1728,47 +1728,39 @@ module nhn_formal_tb
   msg_count_t [NumTrackers-1:0] fwd_msgs;
   logic                         fwds_named;
 
+  // count a forwarded line and check its requester
+  function automatic void count_fwd(trk_t trk, src_t requester, txn_t txn);
+    fwd_msgs[trk] = fwd_msgs[trk] + msg_count_t'(1);
+    if ((requester != trk_req[trk].src) || (txn != trk_req[trk].txn_id)) begin
+      fwds_named = 1'b0;
+    end
+  endfunction
+
   always_comb begin
     fwd_msgs   = '0;
     fwds_named = 1'b1;
     for (int a = 0; a < NumAgents; a++) begin
       for (int t = 0; t < NumTrackers; t++) begin
         if (snp_dat_q[a][t] && (snp_dat_flit_q[a][t].opcode == DATI_FWD_DATA)) begin
-          fwd_msgs[t] = fwd_msgs[t] + msg_count_t'(1);
-          if ((src_t'(snp_dat_flit_q[a][t].fwd_agent) != trk_req[t].src) ||
-              (snp_dat_flit_q[a][t].fwd_txn_id != trk_req[t].txn_id)) begin
-            fwds_named = 1'b0;
-          end
+          count_fwd(trk_t'(t), src_t'(snp_dat_flit_q[a][t].fwd_agent),
+                    snp_dat_flit_q[a][t].fwd_txn_id);
         end
       end
       for (int k = 0; k < DatInCredits; k++) begin
         automatic dati_flit_t flit = dat_in_entry[a][k];
         if (dat_in_live[a][k] && (flit.opcode == DATI_FWD_DATA) && flit.last) begin
-          fwd_msgs[flit.trk] = fwd_msgs[flit.trk] + msg_count_t'(1);
-          if ((src_t'(flit.fwd_agent) != trk_req[flit.trk].src) ||
-              (flit.fwd_txn_id != trk_req[flit.trk].txn_id)) begin
-            fwds_named = 1'b0;
-          end
+          count_fwd(flit.trk, src_t'(flit.fwd_agent), flit.fwd_txn_id);
         end
       end
       if (u_top.u_data_path.out_valid_q[a] && u_top.u_data_path.out_flit_q[a].last &&
           (u_top.u_data_path.out_flit_q[a].grant != CS_I)) begin
-        fwd_msgs[u_top.u_data_path.out_flit_q[a].trk] =
-            fwd_msgs[u_top.u_data_path.out_flit_q[a].trk] + msg_count_t'(1);
-        if ((src_t'(a) != trk_req[u_top.u_data_path.out_flit_q[a].trk].src) ||
-            (u_top.u_data_path.out_flit_q[a].txn_id !=
-             trk_req[u_top.u_data_path.out_flit_q[a].trk].txn_id)) begin
-          fwds_named = 1'b0;
-        end
+        count_fwd(u_top.u_data_path.out_flit_q[a].trk, src_t'(a),
+                  u_top.u_data_path.out_flit_q[a].txn_id);
       end
     end
     if (u_top.u_data_path.fwd_valid_q && u_top.u_data_path.buf_last_q) begin
-      fwd_msgs[u_top.u_data_path.buf_trk_q] =
-          fwd_msgs[u_top.u_data_path.buf_trk_q] + msg_count_t'(1);
-      if ((src_t'(u_top.u_data_path.fwd_agent_q) != trk_req[u_top.u_data_path.buf_trk_q].src) ||
-          (u_top.u_data_path.fwd_txn_id_q != trk_req[u_top.u_data_path.buf_trk_q].txn_id)) begin
-        fwds_named = 1'b0;
-      end
+      count_fwd(u_top.u_data_path.buf_trk_q, src_t'(u_top.u_data_path.fwd_agent_q),
+                u_top.u_data_path.fwd_txn_id_q);
     end
   end
 
