@@ -35,8 +35,8 @@ module nhn_tb_retry_monitor
     input logic                            io_b_i,
     input logic            [    IoIdW-1:0] io_bid_i,
     input logic                            reserve_write_i,
-    input logic            [         31:0] reserve_data_i,
-    input logic            [          3:0] reserve_strobe_i,
+    input logic            [         31:0] write_data_i,
+    input logic            [          3:0] write_strobe_i,
     input logic                            aging_write_i,
     input int unsigned                     trk_free_i
 );
@@ -130,8 +130,8 @@ module nhn_tb_retry_monitor
         burst_open(IoWrite, int'(io_awid_i), io_awqos_i, io_awaddr_i, io_awlen_i, io_awsize_i);
       if (io_rlast_i) burst_close(IoRead, int'(io_rid_i));
       if (io_b_i) burst_close(IoWrite, int'(io_bid_i));
-      if (reserve_write_i) retry_stats.write_reserve(reserve_data_i, reserve_strobe_i, cycle_i);
-      if (aging_write_i) retry_stats.write_aging(reserve_data_i, reserve_strobe_i, cycle_i);
+      if (reserve_write_i) retry_stats.write_reserve(write_data_i, write_strobe_i, cycle_i);
+      if (aging_write_i) retry_stats.write_aging(write_data_i, write_strobe_i, cycle_i);
 
       // A grant in the cycle of another agent's RetryAck was decided before that agent was
       // owed, so grants are taken first and do not count against it.

@@ -325,8 +325,8 @@ module nhn_tb_top;
       .io_bid_i    (io_bid),
       .reserve_write_i(apb_bus.psel && apb_bus.penable && apb_pready && apb_bus.pwrite &&
                        !apb_pslverr && apb_bus.paddr == nhn_tb_apb_pkg::RegClassReserve),
-      .reserve_data_i(apb_bus.pwdata),
-      .reserve_strobe_i(apb_bus.pstrb),
+      .write_data_i(apb_bus.pwdata),
+      .write_strobe_i(apb_bus.pstrb),
       .aging_write_i(apb_bus.psel && apb_bus.penable && apb_pready && apb_bus.pwrite &&
                      !apb_pslverr && apb_bus.paddr == nhn_tb_apb_pkg::RegAgingThreshold),
       .trk_free_i  (peek_trk_free)
