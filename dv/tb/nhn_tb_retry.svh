@@ -155,7 +155,7 @@ class nhn_tb_retry_stats;
     if (owed_since[a][c].size() == 0) begin
       others_since[a][c] = 0;
       withheld[a][c] = 0;
-      wait_begin(a, c, cycle);
+      wait_begin(a, c);
     end
     owed_since[a][c].push_back(cycle);
     higher_at_retry[a][c].push_back(higher_grants[c]);
@@ -229,7 +229,7 @@ class nhn_tb_retry_stats;
       if (granted_now[a][c]) begin
         others_since[a][c] = 0;
         withheld[a][c] = 0;
-        wait_begin(a, c, cycle);
+        wait_begin(a, c);
         any = 1;
       end
     end
@@ -414,7 +414,7 @@ class nhn_tb_retry_stats;
   endfunction
 
   // grant waits
-  function void wait_begin(int a, class_t c, longint unsigned cycle);
+  function void wait_begin(int a, class_t c);
     wait_io[a][c] = io_lines[c] > 0;
     wait_aging[a][c] = aging_in_force(c);
     wait_reserve[a][c] = class_reserve[c];
