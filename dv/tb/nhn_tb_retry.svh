@@ -191,7 +191,7 @@ class nhn_tb_retry_stats;
     if (waited > wait_max[c]) wait_max[c] = waited;
     wait_sum[c] += waited;
     wait_count[c]++;
-    wait_fold(a, c, cycle);
+    wait_fold(a, c);
     keep_wait(a, c, cycle - waited, waited, WAIT_GRANTED);
 
     // Round robin over the agents owed a grant of the class. Grants of one cycle do not
@@ -233,7 +233,7 @@ class nhn_tb_retry_stats;
         any = 1;
       end
     end
-    foreach (owed_since[a, c]) if (owed_since[a][c].size() > 0) wait_fold(a, c, cycle);
+    foreach (owed_since[a, c]) if (owed_since[a][c].size() > 0) wait_fold(a, c);
     foreach (others_since[a, c]) begin
       if (owed_since[a][c].size() == 0) continue;
       if (others_since[a][c] > others_max[c]) others_max[c] = others_since[a][c];
@@ -420,7 +420,7 @@ class nhn_tb_retry_stats;
     wait_reserve[a][c] = class_reserve[c];
   endfunction
 
-  function void wait_fold(int a, class_t c, longint unsigned cycle);
+  function void wait_fold(int a, class_t c);
     if (io_lines[c] > 0) wait_io[a][c] = 1;
     if (aging_in_force(c) > wait_aging[a][c]) wait_aging[a][c] = aging_in_force(c);
     if (class_reserve[c] < wait_reserve[a][c]) wait_reserve[a][c] = class_reserve[c];
@@ -448,7 +448,7 @@ class nhn_tb_retry_stats;
       if (owed_since[a][c].size() == 0) continue;
       start = owed_since[a][c][0];
       if (last_grant[a][c] > start) start = last_grant[a][c];
-      wait_fold(a, class_t'(c), cycle);
+      wait_fold(a, class_t'(c));
       keep_wait(a, class_t'(c), start, cycle - start, ending);
     end
   endfunction
