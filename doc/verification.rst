@@ -541,8 +541,8 @@ The times are wall-clock times on a shared machine of eight cores that also ran 
 layouts, a synthesis and other builds, with the load average during the run. Where the
 load changed the wall-clock time most, the CPU time of the proof is given too. The
 ``bmc``, Verilator and ``deep`` rows were run on commit b2a24d2, which gave the ``bmc``
-and ``deep`` tasks bitwuzla. Both ``prove`` rows ran beside a ``make formal`` under a load
-average of 20 to 30. The other rows are older and ran under a load average of 20 to
+and ``deep`` tasks bitwuzla. The k = 4 ``prove`` row ran under a load average of about
+10 to 12, and the k = 6 row beside a ``make formal`` under a load average of 20 to 30. The other rows are older and ran under a load average of 20 to
 25, about 34 for ``make formal`` with the agent invariants, or 30 to 44 for the bound
 and I/O rows.
 
@@ -586,12 +586,14 @@ and I/O rows.
      - fail, not finished, steps 0 to 26 passed, then stopped in step 27
      - 70 min for steps 0 to 26 after 7 min of front end, and 9 min of step 27
        (38 min of CPU time in all), run with sby on its own
-   * - ``prove`` task, k = 4
+   * - ``prove`` task, k = 4, on commit 753c0aa
      - ``make formal-prove``
      - unbounded
-     - fail, base case passes, induction step fails (``i_req_named``)
-     - 2 min 46 s
-   * - ``prove`` task with k = 6, on a copy of the task file
+     - fail, base case passes, induction step fails first (``i_buffer_steps``), and
+       on ``i_req_named`` when every other property is assumed
+     - 2 min 45 s (2 min 57 s of CPU time)
+   * - ``prove`` task with k = 6, on a copy of the task file, with the files of the
+       fourth induction attempt
      - sby
      - unbounded
      - fail, base case passes, induction step fails (``i_req_named``)
@@ -1104,19 +1106,23 @@ runs were made under a load average of about 30, and each took two to six minute
        the check was not identified.
      - not answered
 
-The last run of the ``prove`` task (``make formal-prove``, k = 4, on the files of this
-release) passes its base case and fails its induction step on ``i_req_named`` from
-the last state in the table, in 2 min 46 s (2 min 15 s of CPU time) beside a
-``make formal``. The unpinned executing tracker of the second attempt has not come up
-again as a failure, but no run has shown that it is closed. A run with k = 6, made with
-a copy of the task whose depth alone was changed, outside the repository, passed its
-base case and failed its induction step on ``i_req_named`` as well, so the deeper
-induction does not remove this state. Inclusion was not
-attempted again. ``i_owners_one`` ties the agents' MOESI states to each other, but
-nothing yet ties them to the SF entries and the snoops in flight, which inclusion
-needs. The fourth attempt took about 80 minutes of wall-clock time in 18 runs, so
-neither ``one_active`` nor ``included`` is proved unbounded, and the prove task is not
-part of CI.
+At the end of the fourth attempt the ``prove`` task (k = 4) passed its base case and
+failed its induction step on ``i_req_named`` from the last state in the table, in 2 min
+46 s beside a ``make formal``. On commit 753c0aa, ``make formal-prove`` passes its base
+case and fails its induction step first on ``i_buffer_steps``, an invariant of
+nhn_tracker_entry, in tracker entry 2, in 2 min 45 s (2 min 57 s of CPU time). A copy of
+the task file outside the repository, which turns every other assertion of the task into
+an assumption (``chformal -assert2assume``), passes its base case and fails its
+induction step on ``i_req_named`` in 2 min 54 s, so ``i_req_named`` is not yet inductive
+even with the other properties given. The unpinned executing tracker of the second
+attempt has not come up again as a failure, but no run has shown that it is closed. A
+run with k = 6, made with a copy of the task whose depth alone was changed, outside the
+repository, passed its base case and failed its induction step on ``i_req_named`` as
+well, so the deeper induction does not remove this state. Inclusion was not attempted
+again. ``i_owners_one`` ties the agents' MOESI states to each other, but nothing yet
+ties them to the SF entries and the snoops in flight, which inclusion needs. The fourth
+attempt took about 80 minutes of wall-clock time in 18 runs, so neither ``one_active``
+nor ``included`` is proved unbounded, and the prove task is not part of CI.
 
 Coverage
 --------
