@@ -1,0 +1,949 @@
+Measured results
+================
+
+Every figure below names the make target that measured it and the commit whose RTL and
+testbench it was run on. Unless a row says otherwise, the runs were made on a shared
+8-core machine that also ran layouts and syntheses, so wall-clock times depend on the
+load average given beside them. The requirements' targets are listed with the figures
+they apply to, and a missed target is also listed in the known issues of the README.
+
+Performance
+-----------
+
+``make test`` prints each figure below as a ``TARGET`` or ``RESULT`` line. The figures
+of this section were measured on commit 86ed8c8 with the fixed-latency memory model
+(first R beat 120 cycles after AR, no backpressure). A streaming figure is the number of
+lines per cycle over a 3,000-cycle window, with every agent in class 0 (c1) or the
+agents spread over four classes (c4), on sequential (seq) or random (rand) addresses.
+The caches start either empty or full, and with the SF full every miss back-invalidates
+and every fill sends an Evict.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 14 26
+
+   * - Figure (``make test``, 86ed8c8)
+     - Large
+     - Small
+     - Requirement
+   * - SF storage, bits per tracked line (configuration)
+     - 39.00
+     - 39.00
+     - at most 40
+   * - Latency, acceptance to AR for a filter miss
+     - 6 cycles
+     - 6 cycles
+     - at most 6
+   * - Latency, acceptance to SNP for a filter hit
+     - 6 cycles
+     - 6 cycles
+     - at most 6
+   * - Streaming ReadShared, empty caches (all four variants)
+     - 0.458
+     - 0.113
+     - 0.45 / 0.11
+   * - Streaming ReadShared, SF full, seq c1
+     - 0.458
+     - 0.110
+     - 0.45 / 0.11
+   * - Streaming ReadShared, SF full, seq c4
+     - 0.458
+     - 0.111
+     - 0.45 / 0.11
+   * - Streaming ReadShared, SF full, rand c1
+     - 0.456
+     - 0.111
+     - 0.45 / 0.11
+   * - Streaming ReadShared, SF full, rand c4
+     - 0.455
+     - 0.114
+     - 0.45 / 0.11
+   * - Write-back streaming
+     - 0.349, 63 writes in flight
+     - 0.119, 16 in flight
+     - none
+
+With the SF full, the small build's ``tput_full_*`` tests keep 14.8 to 14.9 of its 16
+trackers busy on average, 0.42 to 0.56 of them evicting, at 0.167 to 0.198 pipeline
+passes per cycle. The small build's SF-full figures therefore have almost no margin
+against 0.11.
+
+I/O port
+~~~~~~~~
+
+The I/O port is measured in its unit testbench against a home model, as line
+operations sent per cycle (the ``RESULT`` lines of the ``io_port/rate_*`` and
+``io_port/bw_*`` tests). The model returns read data and takes write data at one
+256-bit beat per cycle, so 0.5 lines per cycle is its ceiling in each direction. The
+requirements set no target for these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - I/O port unit figure (``make test``, 86ed8c8)
+     - Large
+     - Small
+   * - Single-beat reads, home answers at once
+     - 0.501
+     - 0.403
+   * - Single-beat writes, home answers at once
+     - 0.476
+     - 0.454
+   * - Single-beat reads and writes together
+     - 0.885
+     - 0.543
+   * - Full-line reads and writes (4 beats of 16 bytes)
+     - 0.500
+     - 0.357
+   * - Full-line reads, home answers after 120 cycles
+     - 0.054
+     - 0.023
+   * - Full-line writes, write done 120 cycles after the data
+     - 0.055
+     - 0.023
+   * - Full-line reads and writes together, 120 cycles
+     - 0.059
+     - 0.029
+
+At the top level, ``io_bandwidth`` sends bursts of four lines on 16 IDs against the
+120-cycle memory. The line slots (8 in the large build and 4 in the small build, each
+held about 130 cycles by a read) bound the rate well below the 0.25 lines per cycle of
+the port's data bus.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - ``io_bandwidth`` (``make test``, 86ed8c8)
+     - Large
+     - Small
+   * - Reads, lines per cycle
+     - 0.051
+     - 0.022
+   * - Writes, lines per cycle
+     - 0.049
+     - 0.021
+
+Synthesis and timing
+--------------------
+
+``make synth`` runs the stock OpenROAD flow's synthesis with ``syn/config.mk``. Every
+unit larger than the platform's keep size (1,000 NAND2 equivalents) is mapped on its
+own (``SYNTH_HIERARCHICAL``), because the flow's final ABC mapping of the flat large
+build does not finish. ``SYNTH_ARGS = -noabc`` removes only the ABC call inside Yosys
+``synth``, not that one. The netlist is loaded into OpenROAD, its high-fanout nets get
+buffer trees from ``repair_design -pre_placement``, and setup is timed at the slow
+corner (WC) against ``syn/constraints.sdc`` with no wire parasitics. The reset input is
+not timed before placement. The target fails if a report section is missing, if a
+register is not on the clock, or if the SF macros hold more than 40 bits per tracked
+line.
+
+OpenROAD links the netlist flat (``OPENROAD_HIERARCHICAL`` is not set), so paths that
+cross units, for example from the CreditGrant queue of nhn_rsp_out into the ingress
+arbiters, are timed whole. The kept hierarchy costs optimization across unit
+boundaries, because constants and unused outputs are not propagated into the next unit
+and a path through several units is mapped in pieces. The SF bits are counted from the
+macros placed under the SF array instance.
+
+Commit 913ac3b carries the shipped logic. Commit 2114e38 is the RTL before the tracker
+counts that the ingress reads were registered in nhn_trackers, and commit c6df95a
+registers them, splits the ingress and fixes the grant rule and round robin. Commit
+913ac3b also counts the RetryAcks in flight from the registered RetryAck choice, takes
+the grant round robin's requests from registered counts, and lets an agent whose
+RSP_OUT traffic does not move give up its turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 15 15 15 17 14
+
+   * - Figure (``make synth``)
+     - Large, 2114e38
+     - Large, c6df95a
+     - Large, 913ac3b
+     - Small, 913ac3b
+     - Requirement
+   * - Standard cells
+     - 646,961
+     - 647,260
+     - 647,928
+     - 204,706
+     -
+   * - Standard-cell area
+     - 81,270 um^2
+     - 81,596 um^2
+     - 81,575 um^2
+     - 26,873 um^2
+     -
+   * - Macros
+     - 64 fakeram7_2048x39, 6 fakeregfile_32x46
+     - as 2114e38
+     - as 2114e38
+     - 8 fakeram7_2048x39
+     -
+   * - Macro area
+     - 217,380 um^2
+     - 217,380 um^2
+     - 217,380 um^2
+     - 27,096 um^2
+     -
+   * - SF bits per tracked line (netlist macros)
+     - 39.00
+     - 39.00
+     - 39.00
+     - 39.00
+     - at most 40
+   * - Buffers added on high-fanout nets
+     - 52,362
+     - 52,307
+     - 51,995
+     - 16,688
+     -
+   * - Worst setup slack at 2,222 ps
+     - -172.0 ps
+     - -222.0 ps
+     - -243.1 ps
+     - +375.7 ps
+     - 0 or more
+   * - Total negative slack
+     - -2,105 ps
+     - -26,179 ps
+     - -26,033 ps
+     - 0
+     - 0
+   * - Failing endpoints
+     - 28
+     - 276
+     - 237
+     - 0
+     - 0
+
+At 2114e38 every failing endpoint is a grant offer or grant register of
+nhn_ingress_grant, and the worst path (58 cells) starts at a tracker entry's phase
+register and runs through the tracker counts into the margin sums. From c6df95a on, no
+failing path starts in nhn_trackers. At 913ac3b every failing endpoint is in the
+ingress. The worst 18 are grant reservation counts of nhn_ingress_grant (-243.1 ps,
+58 cells), on paths that start at a stage valid register of nhn_req_pipe and run
+through the request slots into the counts. 75 request registers of nhn_ingress_slots
+(-151.4 ps) and 144 class arbiter masks (-135.8 ps) fail from an owed-grant count
+through the grant choice. The small build's worst path runs from the ingress request
+valid register through the grant choice into the offer register, with 375.7 ps to spare
+at 913ac3b and 262.6 ps at c6df95a.
+
+The large build took about 2 h 20 min to synthesize and 20 minutes to time at 913ac3b,
+beside two layouts at a load average of 10 to 30, and the small build 12 minutes in
+all.
+
+Units synthesized alone
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A unit is synthesized alone by the same flow with ``NHN_UNIT`` set, and timed with
+``syn/timing.tcl`` and the port budgets of ``syn/constraints.sdc``. ``syn/timing.tcl``
+prints the worst slack over every endpoint, ports included, so the
+register-to-register figures were read from the same netlist after the same set-up
+with OpenROAD's ``find_timing_paths -from [all_registers] -to [all_registers]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 14 14 16 16
+
+   * - Unit alone, large
+     - RTL
+     - Cells
+     - Area
+     - Worst register-to-register slack
+     - Failing register-to-register endpoints
+   * - nhn_trackers
+     - c6df95a
+     - 169,651
+     - 17,895 um^2
+     - +642.5 ps
+     - 0
+   * - nhn_ingress
+     - 913ac3b
+     - 36,257
+     - 4,885 um^2
+     - -7.0 ps
+     - 7
+
+Alone, the shipped ingress fails register to register only in the offer register, from
+an owed-grant count through the grant round robin and the grant choice. The full build
+adds the paths that enter it from nhn_req_pipe and nhn_trackers. A retimed ingress that
+chose the offer both with and without the grant of the cycle met timing alone with
++162.1 ps to spare, but it changed the grant order in the Verilator run of the proof
+harness, where an agent waited 119 cycles for a grant against the 104-cycle limit of
+``promote_bound``, so it was not shipped.
+
+nhn_snoop picks the oldest stored snoop. Its flow synthesis alone in the large build,
+timed at the slow corner before placement, was made on commit ef49f40, which introduced
+that pick, and on its parent, which picked round robin over the trackers. The 2,016 age
+bits and the oldest-first compare account for the growth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - nhn_snoop alone, large (``make synth``, ``NHN_UNIT=nhn_snoop``)
+     - Round robin (parent of ef49f40)
+     - Oldest first (ef49f40)
+   * - Standard cells
+     - 49,426
+     - 58,096
+   * - Standard-cell area
+     - 6,744 um^2
+     - 8,177 um^2
+   * - Flops
+     - 7,922
+     - 9,890
+   * - Worst register-to-register slack at 2,222 ps
+     - +916 ps
+     - +1,332 ps
+   * - Worst slack, ports included
+     - +458 ps
+     - +555 ps
+
+Units of the full runs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The per-unit figures of the full ``make synth`` runs come from the flow's synthesis
+statistics, without the macros, the few cells at the top level and the buffers of the
+timing run, so their sums differ slightly from the totals above. Each entry gives the
+cells and the standard-cell area.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 17 17 17 17 17
+
+   * - Unit
+     - Large, 2114e38
+     - Large, c6df95a
+     - Large, 913ac3b
+     - Small, c6df95a
+     - Small, 913ac3b
+   * - u_trackers
+     - 171,337, 17,944 um^2
+     - 167,764, 17,808 um^2
+     - 169,100, 17,867 um^2
+     - 36,136, 3,895 um^2
+     - 35,577, 3,879 um^2
+   * - u_snoop
+     - 57,945, 8,133 um^2
+     - 58,559, 8,221 um^2
+     - 58,559, 8,221 um^2
+     - 9,393, 1,295 um^2
+     - 9,393, 1,295 um^2
+   * - u_data_path
+     - 173,448, 23,293 um^2
+     - 174,672, 23,348 um^2
+     - 173,856, 23,298 um^2
+     - 67,426, 9,370 um^2
+     - 67,773, 9,399 um^2
+   * - u_io_port
+     - 70,127, 8,684 um^2
+     - 69,862, 8,678 um^2
+     - 70,096, 8,680 um^2
+     - 42,497, 5,578 um^2
+     - 42,437, 5,563 um^2
+   * - u_req_pipe
+     - 58,795, 8,126 um^2
+     - 58,073, 8,048 um^2
+     - 58,046, 8,047 um^2
+     - 12,721, 1,836 um^2
+     - 12,769, 1,838 um^2
+   * - u_mem_port
+     - 51,440, 6,625 um^2
+     - 51,408, 6,608 um^2
+     - 51,220, 6,604 um^2
+     - 16,355, 2,098 um^2
+     - 16,061, 2,085 um^2
+   * - u_ingress
+     - 33,384, 4,498 um^2
+     - 36,620, 4,891 um^2
+     - 35,912, 4,836 um^2
+     - 12,313, 1,662 um^2
+     - 12,399, 1,673 um^2
+   * - u_rsp_out
+     - 18,083, 2,539 um^2
+     - 17,964, 2,568 um^2
+     - 18,251, 2,545 um^2
+     - 4,180, 598 um^2
+     - 4,146, 596 um^2
+   * - u_rsp_in
+     - 6,662, 911 um^2
+     - 6,515, 906 um^2
+     - 6,646, 910 um^2
+     - 1,462, 204 um^2
+     - 1,468, 203 um^2
+   * - u_ctrl
+     - 5,494, 720 um^2
+     - 5,577, 724 um^2
+     - 5,996, 770 um^2
+     - 2,456, 339 um^2
+     - 2,392, 331 um^2
+
+Layout
+------
+
+``make pnr`` runs the stock OpenROAD flow on ASAP7 (synthesis, floorplan, placement,
+clock tree, routing and the final report) for the pnr build, from the same
+``syn/config.mk`` and ``syn/constraints.sdc`` as ``make synth``. The pnr build
+(``rtl/cfg/pnr/nhn_cfg_pkg.sv``, ``rtl/nhn_pnr.f``) is the shipped RTL with the agent
+and tracker counts of the formal build, and its SF keeps 2,048 sets, so each of its two
+ways is one fakeram7_2048x39 macro.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Parameter
+     - pnr
+     - small
+   * - Agents
+     - 2
+     - 4
+   * - SF sets and ways
+     - 2,048 by 2
+     - 2,048 by 8
+   * - SF macros (fakeram7_2048x39)
+     - 2
+     - 8
+   * - Trackers
+     - 4
+     - 16
+   * - Trackers reserved for evictions, for each class
+     - 1, 0
+     - 1, 1
+   * - Data buffers
+     - 2
+     - 6
+   * - Write-tracking entries
+     - 4
+     - 16
+   * - I/O line slots
+     - 2
+     - 4
+
+The flow's flat synthesis of the whole pnr build gives 90,855 standard cells and the
+two macros. Most of these cells do not scale with the configuration, because the
+256-bit memory and DAT data path alone has 32,185 of them and the I/O port keeps its
+128-bit data and 16-entry AW and AR queues in every build. The pnr build cannot be
+brought near 40,000 cells, so ``make pnr`` lays out each of the ten units under nhn_top
+as a block of its own (``NHN_UNIT`` in ``syn/config.mk``), each elaborated from the pnr
+configuration package. ``PNR_UNITS`` selects units (``make pnr PNR_UNITS=nhn_req_pipe``),
+and each unit's flow runs in ``build/pnr``.
+
+Every port of a unit gets the budgets of ``syn/constraints.sdc`` against the 2,222 ps
+clock. Every input and output, the reset input included, has an external delay of at
+most 667 ps and at least 111 ps (30% and 5% of the period). A path that crosses units
+is therefore timed in layout only against these budgets, and whole only by
+``make synth`` before placement.
+
+After routing, each unit's layout is timed at the slow (WC) and fast (BC) corners with
+the extracted parasitics, reset recovery and removal included (``syn/pnr_report.tcl``).
+The target fails on a missing report or report section, on an unrouted net, on a router
+DRC violation, or on negative setup or hold slack at either corner
+(``scripts/pnr_report.py``).
+
+Floorplan
+~~~~~~~~~
+
+A unit laid out alone carries every port on its die edge, where the pin placer puts
+them on M4 and M5 at least two tracks (96 nm) apart. Each core is sized from its cells
+at 30% utilization and grown where the ports need more than 0.24 um of die perimeter
+each, which keeps them to 40% of the pin slots (``NHN_PORT_EDGE`` in
+``syn/config.mk``, applied by ``syn/floorplan.tcl`` before the floorplan is made). Cells
+are then spread to a placement density of 0.45. nhn_mem_port, nhn_data_path and, by a
+small margin, nhn_trackers are sized by their ports, and the other units by their
+cells.
+
+The cells were spread this thin because the router ran short of M2 and M3 tracks to
+the cell pins. At 40% utilization and a placement density of 0.60 on commit 2114e38,
+nhn_trackers ended its first detailed routing pass with 2,831 violations, 2,669 of them
+on M2 and M3, while global routing used under 8% of M5 to M7 and the ports took 47% of
+their slots.
+
+nhn_req_pipe has its own floorplan, a die of 92.0 by 199.8 um. Its two SF macros
+(20.33 by 166.6 um, every pin on M4 along one long edge) are placed by
+``syn/macro_place.tcl`` against the left and right edges of the core, the left one
+mirrored, so both pin edges face the logic between them. The macros block M1 to M4, so
+no port is placed on the die edge beside them, and their halo is 4 um. Macros and
+cells take 44% of the core.
+
+Routed units
+~~~~~~~~~~~~
+
+Seven units pass ``make pnr`` with the floorplan above (``make pnr PNR_UNITS=<unit>``).
+For each of them the logic that synthesis reads is the shipped RTL, because later
+commits add only invariants and checks to these units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 12 12
+
+   * - Figure (``make pnr``)
+     - nhn_ctrl
+     - nhn_rsp_in
+     - nhn_rsp_out
+     - nhn_snoop
+     - nhn_mem_port
+     - nhn_trackers
+     - nhn_ingress
+   * - RTL commit
+     - 208a20a
+     - 208a20a
+     - 208a20a
+     - 208a20a
+     - 208a20a
+     - 913ac3b
+     - 6eedc88
+   * - Load average
+     - 6 to 10
+     - 6 to 10
+     - 6 to 10
+     - 6 to 10
+     - 6 to 10
+     - 15 to 30
+     - 3 to 9
+   * - Standard cells
+     - 2,414
+     - 677
+     - 1,993
+     - 2,635
+     - 8,087
+     - 7,199
+     - 7,984
+   * - Standard-cell area
+     - 312.4 um^2
+     - 96.2 um^2
+     - 289.8 um^2
+     - 346.3 um^2
+     - 1,053.6 um^2
+     - 868.6 um^2
+     - 1,101.8 um^2
+   * - Core area
+     - 917.7 um^2
+     - 310.8 um^2
+     - 919.4 um^2
+     - 1,039.3 um^2
+     - 6,021.4 um^2
+     - 2,729.5 um^2
+     - 3,410.7 um^2
+   * - Die area
+     - 1,049.6 um^2
+     - 391.5 um^2
+     - 1,053.5 um^2
+     - 1,182.3 um^2
+     - 6,362.8 um^2
+     - 2,962.4 um^2
+     - 3,664.5 um^2
+   * - Utilization
+     - 34.0%
+     - 31.0%
+     - 31.5%
+     - 33.3%
+     - 17.5%
+     - 31.8%
+     - 32.3%
+   * - Nets routed, unrouted
+     - 3,080, 0
+     - 799, 0
+     - 2,134, 0
+     - 2,990, 0
+     - 9,075, 0
+     - 8,096, 0
+     - 8,825, 0
+   * - Router DRC violations
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Worst setup slack, WC
+     - 657.2 ps
+     - 986.1 ps
+     - 703.7 ps
+     - 687.5 ps
+     - 544.1 ps
+     - 284.3 ps
+     - 44.8 ps
+   * - Worst hold slack, WC
+     - 11.6 ps
+     - 20.2 ps
+     - 9.5 ps
+     - 15.4 ps
+     - 25.0 ps
+     - 23.4 ps
+     - 25.5 ps
+   * - Worst setup slack, BC
+     - 845.6 ps
+     - 1,300.3 ps
+     - 805.4 ps
+     - 796.5 ps
+     - 734.9 ps
+     - 613.9 ps
+     - 501.3 ps
+   * - Worst hold slack, BC
+     - 29.1 ps
+     - 38.4 ps
+     - 38.6 ps
+     - 37.8 ps
+     - 37.1 ps
+     - 36.0 ps
+     - 36.8 ps
+
+nhn_trackers took 88 minutes of detailed routing, and its five passes ended with 2,452,
+404, 281, 1 and 0 violations, with the router at 3.4 GB at its peak. nhn_ingress took
+35 minutes in all, and its passes ended with 2,004, 230, 101 and 0 violations.
+
+Units without a routed layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three units have no routed layout, so their routing, router DRC and post-route timing
+are unknown. Each run was stopped in or before detailed routing because it could not
+finish in the time available. The figures are the last that the flow reported, with
+the parasitics of that stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Figure (``make pnr``, last stage reached)
+     - nhn_req_pipe
+     - nhn_io_port
+   * - RTL commit
+     - 2114e38
+     - 913ac3b
+   * - Last stage finished
+     - global routing
+     - global routing
+   * - Standard cells, with tap, end and buffer cells
+     - 9,211
+     - 30,861
+   * - Standard-cell area
+     - 966.0 um^2
+     - 4,538 um^2
+   * - Macro area
+     - 6,774.0 um^2
+     - none
+   * - Core area
+     - not kept
+     - 13,379.1 um^2
+   * - Die area
+     - 18,384.8 um^2
+     - not kept
+   * - Utilization
+     - 43.6%
+     - 34%
+   * - Worst setup slack, WC
+     - 137.4 ps
+     - 690.8 ps
+   * - Detailed routing when stopped
+     - first pass 1,135 violations in 40 minutes, second pass at 30% with 815
+     - first pass 6,186 violations in 36 minutes, the router at 10.8 GB, second pass
+       at 10%
+
+nhn_req_pipe was run at a load average of about 33, and this was the best of its three
+attempts. The router of nhn_io_port grew past 10 GB while two other layouts, two
+syntheses and the CI steps shared the 24 GB machine, so it was stopped to keep the
+others running. nhn_data_path was started on commit 2114e38 at the earlier settings of
+40% utilization and a placement density of 0.60, and was stopped after 77 minutes in the
+pin access of global routing. It has not been laid out with the current floorplan.
+
+Gate-level simulation
+---------------------
+
+``make gls`` builds the top-level testbench against the flow's synthesized netlist of
+the whole pnr build (``1_2_yosys.v``), with the platform's ASAP7 combinational cell
+models and the behavioral models of the flops and of fakeram7_2048x39 in ``dv/gls``, and
+runs ``smoke``. Compiled with ``NHN_GATE_LEVEL``, the testbench reads its white-box
+views of the home (tracker occupancy, internal error reports) as idle, because the
+netlist keeps none of those names, so error reports are seen only through the registers
+and ``irq_o``. The cells are inlined and the C++ is compiled without optimization. The
+build took 5 to 7 minutes under load and ``smoke`` ran in about 1 second.
+
+The platform's model of the macro is not used, because it ORs written data into the
+word and reads X after an idle cycle. Its flop models are not used in Verilator either.
+Verilator 5.052 runs the primitive table of DFFASRHQNx1 so that, when set or reset is
+driven by a net, the flop takes the value that another flop loads on the same clock
+edge. The flops in ``dv/gls`` are the library's rising-edge flops without scan
+(DFFHQNx1 to x3, DFFHQx4 and DFFASRHQNx1), written with nonblocking assignments, and a
+netlist with any other sequential cell fails to build.
+
+``make gls-x`` runs the same netlist in Icarus Verilog (``dv/gls/nhn_gls_x_tb.sv``) with
+the platform's own cell models. Every flop and macro word starts at X, every input is
+idle and known, and reset is held for 10 cycles and then released for 3,000 cycles,
+which covers the SF initialization of 2,048 cycles. From the second cycle of reset on,
+every valid, ready and credit output, ``apb_pready_o`` and ``irq_o`` are checked for X
+and Z in each cycle. With reset never asserted, the bench reports X on every agent valid
+and credit output, so the check can fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Check
+     - Netlist
+     - Result
+   * - ``make gls`` (``smoke``, seed 1)
+     - commit 6eedc88, 90,457 cells
+     - pass
+   * - ``make gls-x``
+     - commit 6eedc88, 90,457 cells
+     - pass
+   * - ``make gls`` (``smoke``, seed 1) with the platform's flop models
+     - commit 913ac3b, 90,064 cells
+     - fail, the first ReadShared miss is granted I where E is expected
+
+Continuous integration
+----------------------
+
+``.ci/run`` was run with ``env -i PATH=$PATH HOME=$(mktemp -d) CI=true bash .ci/run`` on
+a fresh clone of commit 6eedc88, with four jobs, beside a layout, a synthesis and a
+gate-level build (a load average of about 3 to 9). The run passed in 1,302 s, about
+22 minutes, and ``build/`` peaked at about 1,664 MB. No run on an idle machine or on two
+cores was measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Step (``.ci/run``, 6eedc88)
+     - Wall-clock
+     - CPU
+   * - ``make lint``
+     - 35 s
+     - 51 s
+   * - ``make elab``
+     - 39 s
+     - 53 s
+   * - ``make test`` (319 tests, all pass)
+     - 634 s
+     - 2,880 s
+   * - ``make coverage`` (100% of 2,520 lines and 2,055 branches, 11 of 11 cover
+       points)
+     - 14 s
+     - 14 s
+   * - ``make mutants`` (40 CI rows, all killed)
+     - 255 s
+     - 1,338 s
+   * - ``make formal``
+     - 325 s
+     - 411 s
+
+The run used about 79 minutes of CPU time, so on two cores it would take longer than
+the half-hour aim. The ``bmc`` task of the formal step took 324 s with bitwuzla. In the
+mutants step M21 took 20 s, M27 40 s and M23 164 s.
+
+The test list now holds 322 tests. ``r5_counter_table_full`` in both builds and
+``err_dat_opcode`` in the large build were added after commit 6eedc88, and no CI run of
+the 322 tests is recorded here yet.
+
+Mutant builds
+~~~~~~~~~~~~~
+
+The benches are built once, by the test step, with their C++ split into files of about
+5,000 statements, compiled under ccache. Each mutant is built from a copy of the tree
+in the bench of its catching test with the same flags, so ccache serves the files that
+the fault leaves unchanged. Every generated file includes the model class header, so a
+fault that changes a member of that class misses the cache in every file of its bench.
+The benches are therefore built without DFG (``-fno-dfg``) and without expression
+lifting (``-fno-lift-expr``), whose temporaries are class members that move after an
+unrelated change, and ``dv/tb/bench.vlt`` declares every ``_q`` register
+``public_flat_rd`` so that a register with no reader stays in the class.
+
+Verilated with these flags on commit 913ac3b, 22 of the 23 CI rows of the small
+top-level bench leave the class header unchanged, and M27 changes 20 of the 232
+generated files. M23 makes the snoop ports read ``issue_d``, which closes a
+combinational loop through ``load``, and Verilator adds two scheduler triggers for it,
+so M23 still compiles its whole bench. Hierarchical verilation of nhn_snoop would
+contain that change, but Verilator 5.052 refuses ``--lib-create`` with ``--timing`` for a
+bench with delays. Each mutant's build therefore runs ``JOBS`` compile jobs.
+
+The runs below were made with
+``make mutants BUILD_DIR=build-mutants JOBS=2 MUTANTS_ARGS="M23 M27"`` on commit 913ac3b,
+each after a ``make test`` with
+``MATCH='^small (all_pinned|err_rsp_no_credit|random|connect_many|random_io|tput_full_seq_c1)$'``,
+at a load average of 31 to 33. 198 of the 422 compilations were served from the cache.
+With expression lifting on, no public registers and one compile job per mutant, both
+mutants compiled their whole bench and the step took 940 s. M21 and M02, run the same
+way after a ``make test`` of their catching tests at a load average of about 18, took
+33 s and 19 s with 245 of their 249 compilations served from the cache. Every one of
+these mutants was killed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Measure (``make mutants``, 913ac3b)
+     - Result
+   * - M23 (``small all_pinned 1``)
+     - 529 s, killed
+   * - M27 (``small err_rsp_no_credit 1``)
+     - 111 s, killed
+   * - Mutants step, wall-clock
+     - 530 s
+   * - Mutants step, CPU
+     - 615 s
+
+The public registers cost 5% more CPU time in a cold Verilator build of the small
+top-level bench (571 s against 542 s, both built side by side without ccache at a load
+average of 28 to 34), about half of it in the symbol tables of the public signals. The
+eight tests above, four runs each, took 48.4 s of CPU time against 48.1 s. Without DFG,
+the Verilator run of the proof harness took 2.73 s of CPU time against 2.56 s (the mean
+of three runs each). The large bench, the unit benches and a CI run were not measured
+with and without these flags.
+
+The chain checks of nhn_trackers run once, in its invariants, which are evaluated in
+simulation through arrays keyed by line and by tracker. Six large-build top-level tests
+(``tput_full_seq_c1`` twice, ``connect_many``, ``random_reset`` seed 5, ``random_io``
+seed 7 and ``random`` seed 2), run side by side from the bench binaries before and after
+the second copy of the checks was removed at a load average of 35 to 40, took 161.6 s
+and 135.5 s of CPU time. A whole ``make test`` was not measured before and after.
+
+Regression
+----------
+
+``make regress`` runs every random test of both builds on 20 seeds from seed 101. The
+list now has 34 random tests, 680 runs for 20 seeds, and no ``make regress`` of that
+list has been run. The last whole run was made on the RTL of commit be8ea88 with
+``make regress JOBS=3``, when the list had 32 random tests. It passed 640 of 640 runs
+(seeds 101 to 120) in 38 min 47 s while a synthesis, two layout jobs and CI ran beside
+it.
+
+The earlier regressions found six faults, all in the testbench and none in the design,
+and each seed that found one joined the CI list (``sf_pipe/random`` 117, ``random_io``
+110 and 129, ``random_mix`` 120 and 122, and small ``random_io_bp`` 118). One of them
+was a floor of 50 I/O bursts in a fixed window, which has no basis in the
+specification, so the random I/O tests now run until 50 bursts have completed.
+
+The reference model places each I/O line write at its own memory write and compares
+every atomic's memory write with its result (doc/verification.rst, Reference model).
+The runs below were made when that model was introduced, and their results were
+recorded in commits 40f1c5c and d1fae97.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 15 15 15
+
+   * - Run
+     - Large
+     - Small
+     - Recorded in
+   * - Affected directed tests and I/O, atomic and mix random tests on their CI
+       seeds (``make test``), I/O port unit bench included
+     - 60 of 60
+     - 58 of 58
+     - 40f1c5c
+   * - ``make regress`` of ``random_io``, ``random_io_bp``, ``random_io_reset``,
+       ``random_io_err``, the four ``random_atomic`` tests and ``random_mix``
+     - 90 of 90 (seeds 101 to 110)
+     - 180 of 180 (seeds 101 to 120)
+     - 40f1c5c
+   * - I/O line writes of those runs placed ahead of a MakeUnique, left undecided
+     - 3 and 3 of 18,255
+     - 1 and 1 of 22,711
+     - 40f1c5c
+   * - Whole test list (``make test``)
+     - 158 of 159
+     - 152 of 154
+     - d1fae97
+
+The three tests that failed in the last row were listed as known issues then and were
+fixed later. Every one of the 319 tests passed in the CI run on commit 6eedc88.
+
+Retry monitor
+~~~~~~~~~~~~~
+
+The retry monitor judges every wait for a CreditGrant in every top-level test against
+the specification's grant bound for its situation (doc/verification.rst, Retry monitor).
+With ``make test MATCH='^(large|small) [^/]*(retry|grant|io|credit|connect|random|smoke)'``
+on commit cdd8e50, the 125 top-level tests and the 31 I/O port unit tests that the
+pattern selects passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Grant waits (``make test``, cdd8e50)
+     - Result
+   * - Waits judged against their bound
+     - 86,660
+   * - Of them, with an I/O burst of their class in flight
+     - 27,092
+   * - Waits of agents that stalled RSP_OUT, counted only
+     - 29,794
+   * - Least margin (``small evict_reserve_retry``)
+     - 885 cycles
+   * - Largest H measured at the ports (``large connect_snoop_in_sweep``)
+     - 35,157 cycles
+
+Most of these bounds are loose, because H and S are measured at the ports from above.
+
+Lint, elaboration and models
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Check
+     - Scope
+     - Result
+   * - ``make lint`` on commit 86ed8c8
+     - large, small, formal and pnr builds
+     - pass
+   * - ``make elab`` in the CI run on commit 6eedc88
+     - large, small and pnr builds
+     - pass
+   * - ``make model``
+     - protocol and pipeline models (doc/models.rst)
+     - pass
+
+The commit of the ``make model`` runs is not recorded. Protocol and pipeline models
+lists the runs and what the protocol model leaves out.
+
+Mutants
+-------
+
+``dv/mutants.tsv`` holds rows M01 to M45. M04 and M08 left the table because the atomic
+unit rewrote their lines, M14 because the way pin hand-over in nhn_trackers that it
+named was replaced, and M25 because the snoop unit's response check no longer indexes
+the owed bits by the full agent number. M31 to M35 (control unit), M36 to M41 (I/O port)
+and M42 to M45 (atomic unit) were drawn with ``scripts/mutants_draw.py`` from each
+unit's own files once its tests passed.
+
+40 rows are killed by their named tests and run in CI
+(``make mutants MUTANTS_ARGS=--ci``), most of them in the small build, and all 40 were
+killed in the CI run on commit 6eedc88. M45 is waived as equivalent, with the reason in
+the table. M07 is killed by ``small crossing`` through the check of the registered free
+count against the tracker entries.
+
+Formal
+------
+
+Proofs and coverage (doc/verification.rst) gives the properties, the invariants and
+every proof run with its commit and time. The current results are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Result
+   * - ``make formal``
+     - pass on commit 6eedc88 in CI, with the properties, the progress properties and
+       the invariants proved to 18 cycles from reset with the I/O master sending, and
+       the Verilator runs of the proof harness for two seeds
+   * - ``make formal-deep``
+     - the chain cover task passes, the cover task was stopped unfinished, and the
+       proof to 32 cycles passed steps 0 to 26 and was stopped in step 27, so it
+       fails
+   * - ``make formal-prove`` (k = 4)
+     - fail on commit 753c0aa, because the base case passes and the induction step
+       fails first on ``i_buffer_steps``, an invariant of nhn_tracker_entry, and on
+       ``i_req_named`` when every other property is assumed
+   * - ``make formal-bounds``
+     - the pass bound is proved by k-induction, and the other progress properties fail
+       their induction step
