@@ -64,7 +64,7 @@ and every fill sends an Evict.
      - none
 
 With the SF full, the small build's ``tput_full_*`` tests keep 14.8 to 14.9 of its 16
-trackers busy on average, 0.42 to 0.56 of them evicting, at 0.167 to 0.198 pipeline
+trackers busy, 0.42 to 0.56 of them evicting, at 0.167 to 0.198 pipeline
 passes per cycle. The small build's SF-full figures therefore have almost no margin
 against 0.11.
 

@@ -195,7 +195,8 @@ items, one line each, with the figures.
   and have not seen it.
 - The specification gives the I/O port no line rate under load. One page-long INCR
   burst holds the line operations of every later burst in its direction, so the random
-  I/O tests check only that a burst completes at least every 40,000 cycles.
+  I/O tests check only that a burst completes at least every 40,000 cycles. A loss of
+  I/O bandwidth under agent load would not fail them.
 - The miss and hit latency is 6 cycles, the specification's limit, and the small
   build's SF-full streaming figures are 0.110 to 0.114 against 0.11, so neither has
   margin for another cycle on the miss path.
