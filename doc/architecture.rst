@@ -342,6 +342,19 @@ of the requests, with no subtraction, and the offer register is loaded through
 the one-hot grant of the chosen class rather than a decoded slot index. None of
 this moves a decision to another cycle.
 
+A CreditGrant sent in a cycle changes which admission rule a waiting request of
+each class meets in that cycle, and the grant is decided late, after the grant
+round robin of every class. The offer is therefore chosen twice side by side,
+once with the rule that holds without a grant and once with the rule that holds
+with one, each through its own copy of the class arbiters' grant logic over one
+shared mask per class. The grant then selects the offer class, the one-hot slot
+choice and the next mask at the registers. Each agent and class also keeps a
+registered flag of a nonzero owed-grant count, so the grant round robin reads no
+zero test of the count, and the grant reservation counts are formed from every
+other term before the grant and a completed granted Evict move them by one. Every
+output is the same, cycle for cycle, as with a single offer choice made after
+the grant.
+
 An issued grant holds a tracker until its granted request takes one. The rule
 counts these held grants as taken trackers. A grant may also be backed by a
 draining tracker, which has its memory read issued and waits only for the data

@@ -64,6 +64,7 @@ module nhn_ingress_grant
 
   // grants owed to each agent and class, and grants sent but not yet used
   grant_count_t [ NumAgents-1:0][NumClasses-1:0] owed_q;
+  logic         [ NumAgents-1:0][NumClasses-1:0] owed_any_q;
   grant_count_t [ NumAgents-1:0][NumClasses-1:0] issued_q;
   count_t       [NumClasses-1:0]                 reserved_q;
   agent_t                                        grant_agent;
@@ -74,7 +75,7 @@ module nhn_ingress_grant
       grant_busy_o[agent] = 1'b0;
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
         issued_o[agent][cls] = (issued_q[agent][cls] != '0);
-        if (owed_q[agent][cls] != '0) begin
+        if (owed_any_q[agent][cls]) begin
           owed_class_o[cls]   = 1'b1;
           grant_busy_o[agent] = 1'b1;
         end
@@ -154,8 +155,7 @@ module nhn_ingress_grant
 
   for (genvar agent = 0; agent < NumAgents; agent++) begin : g_retry_wait
     `NHN_ASSERT_NEVER(a_grant_retry_sent_unchosen,
-                      retry_sent_i[agent]
-                      && (retry_wait_q[agent][retry_sent_class_i[agent]] == '0))
+                      retry_sent_i[agent] && (retry_wait_q[agent][retry_sent_class_i[agent]] == '0))
     `NHN_ASSERT_NEVER(a_grant_retry_wait_overflow,
                       retry_push_i && (retry_push_agent_i == agent_t'(agent))
                       && (retry_wait_q[agent][retry_push_class_i] == '1))
@@ -351,10 +351,10 @@ module nhn_ingress_grant
   localparam int unsigned StallLimit = 32;
   localparam int unsigned StallW = $clog2(StallLimit + 1);
 
-  logic        [ NumAgents-1:0][StallW-1:0] stall_q;
-  agent_mask_t                              stalled;
-  agent_mask_t                              retry_held;
-  agent_mask_t                              rsp_moving;
+  logic        [NumAgents-1:0][StallW-1:0] stall_q;
+  agent_mask_t                             stalled;
+  agent_mask_t                             retry_held;
+  agent_mask_t                             rsp_moving;
 
   always_comb begin
     for (int unsigned agent = 0; agent < NumAgents; agent++) begin
@@ -405,7 +405,7 @@ module nhn_ingress_grant
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       for (int unsigned agent = 0; agent < NumAgents; agent++) begin
-        grant_owed[cls][agent] = (owed_q[agent][cls] != '0);
+        grant_owed[cls][agent] = owed_any_q[agent][cls];
         grant_req[cls][agent]  = (grant_owed[cls][agent] || (retry_wait_q[agent][cls] != '0))
             && !stalled[agent];
       end
@@ -455,39 +455,59 @@ module nhn_ingress_grant
   assign grant_rsp_valid_o = grant_fire_o && !io_grant_o;
 
   // owed and issued grants
+  logic [NumAgents-1:0][NumClasses-1:0] owed_add;
+  logic [NumAgents-1:0][NumClasses-1:0] owed_sub;
+
+  always_comb begin
+    for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        owed_add[agent][cls] = retry_sent_i[agent] && (retry_sent_class_i[agent] == class_t'(cls));
+        owed_sub[agent][cls] = grant_rsp_valid_o && (grant_agent == agent_t'(agent))
+            && (grant_class_i == class_t'(cls));
+      end
+    end
+  end
+
+  // The flag of a nonzero owed count is a register of its own, so that the grant round robin
+  // does not wait for a zero test of the count. A grant is sent only to an agent that is owed
+  // one, so the count of an agent sent a grant is 1 or more.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_q   <= '0;
-      issued_q <= '0;
+      owed_q     <= '0;
+      owed_any_q <= '0;
+      issued_q   <= '0;
     end else begin
       for (int unsigned agent = 0; agent < NumAgents; agent++) begin
         for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-          owed_q[agent][cls] <= owed_q[agent][cls]
-              + grant_count_t'(retry_sent_i[agent] && (retry_sent_class_i[agent] == class_t'(cls)))
-              - grant_count_t'(grant_rsp_valid_o && (grant_agent == agent_t'(agent))
-                               && (grant_class_i == class_t'(cls)));
-          issued_q[agent][cls] <= issued_q[agent][cls]
-              + grant_count_t'(grant_rsp_valid_o && (grant_agent == agent_t'(agent))
-                               && (grant_class_i == class_t'(cls)))
+          owed_q[agent][cls] <= owed_q[agent][cls] + grant_count_t'(owed_add[agent][cls])
+              - grant_count_t'(owed_sub[agent][cls]);
+          owed_any_q[agent][cls] <= owed_add[agent][cls] || (owed_q[agent][cls] > grant_count_t'(1))
+              || (owed_any_q[agent][cls] && !owed_sub[agent][cls]);
+          issued_q[agent][cls] <= issued_q[agent][cls] + grant_count_t'(owed_sub[agent][cls])
               - grant_count_t'(used_i[agent] && (used_class_i[agent] == class_t'(cls)));
         end
       end
     end
   end
 
-  // trackers held for grants
+  // Trackers held for grants. The grant of this cycle and a granted Evict that completed arrive
+  // late, so the count is formed from the other terms first and then moved by one either way.
   count_t [NumClasses-1:0] reserve_drop;
+  count_t [NumClasses-1:0] reserve_base;
+  logic   [NumClasses-1:0] reserve_up;
+  logic   [NumClasses-1:0] reserve_down;
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       reserve_drop[cls] = count_t'(taken_granted_q && (taken_class_q == class_t'(cls)));
-      reserve_drop[cls] = reserve_drop[cls]
-          + count_t'(evict_drop_i && (evict_class_i == class_t'(cls)));
       for (int unsigned agent = 0; agent < NumAgents; agent++) begin
         if (lost_i[agent] && (used_class_i[agent] == class_t'(cls))) begin
           reserve_drop[cls] = reserve_drop[cls] + count_t'(1);
         end
       end
+      reserve_base[cls] = reserved_q[cls] - reserve_drop[cls];
+      reserve_up[cls]   = grant_fire_o && (grant_class_i == class_t'(cls));
+      reserve_down[cls] = evict_drop_i && (evict_class_i == class_t'(cls));
     end
   end
 
@@ -496,8 +516,13 @@ module nhn_ingress_grant
       reserved_q <= '0;
     end else begin
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-        reserved_q[cls] <= reserved_q[cls]
-            + count_t'(grant_fire_o && (grant_class_i == class_t'(cls))) - reserve_drop[cls];
+        if (reserve_up[cls] && !reserve_down[cls]) begin
+          reserved_q[cls] <= reserve_base[cls] + count_t'(1);
+        end else if (reserve_down[cls] && !reserve_up[cls]) begin
+          reserved_q[cls] <= reserve_base[cls] - count_t'(1);
+        end else begin
+          reserved_q[cls] <= reserve_base[cls];
+        end
       end
     end
   end
@@ -515,7 +540,8 @@ module nhn_ingress_grant
   `NHN_ASSERT_NEVER(a_grant_taken_unheld, taken_granted_q && (reserved_q[taken_class_q] == '0))
 
   for (genvar cls = 0; cls < NumClasses; cls++) begin : g_reserve_check
-    `NHN_ASSERT(a_grant_reserve_drop, reserve_drop[cls] <= reserved_q[cls])
+    `NHN_ASSERT(a_grant_reserve_drop,
+                (reserve_drop[cls] + count_t'(reserve_down[cls])) <= reserved_q[cls])
   end
 
   for (genvar agent = 0; agent < NumAgents; agent++) begin : g_used_check
@@ -523,6 +549,9 @@ module nhn_ingress_grant
                       retry_sent_i[agent] && (owed_q[agent][retry_sent_class_i[agent]] == '1))
     `NHN_ASSERT_NEVER(a_grant_used_issued,
                       used_i[agent] && (issued_q[agent][used_class_i[agent]] == '0))
+    for (genvar cls = 0; cls < NumClasses; cls++) begin : g_owed_check
+      `NHN_ASSERT(a_grant_owed_flag, owed_any_q[agent][cls] == (owed_q[agent][cls] != '0))
+    end
   end
 
 endmodule

@@ -225,41 +225,50 @@ module nhn_ingress_slots
     end
   end
 
-  // candidates by class
-  slot_mask_t                  candidate;
-  slot_mask_t [NumClasses-1:0] class_candidate;
-  logic       [NumClasses-1:0] offer_has;
-  slot_mask_t                  slot_idle;
-  logic                        admit;
-  logic                        class_fits;
+  // candidates by class, without and with a grant sent in this cycle
+  slot_mask_t [1:0]                 candidate;
+  slot_mask_t [1:0][NumClasses-1:0] class_candidate;
+  logic       [1:0][NumClasses-1:0] offer_has;
+  slot_mask_t                       slot_idle;
+  logic                             admit;
+  logic                             class_fits;
 
   // A request is offered from the cycle after it arrives, so the REQ inputs reach only the
   // slot registers and never the admission and offer choice. A granted I/O request, unlike a
   // granted agent request, still yields to the shortfall of the other classes, because its
   // grant does not end the shortfall of its own class.
+  //
+  // The grant of this cycle comes late and only decides which admission rule a class meets.
+  // The offer is therefore chosen both ways, and the grant selects one choice at the registers,
+  // so that the grant choice and the offer choice run side by side.
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       slot_idle[slot] = slot_valid_q[slot] && !slot_wait_q[slot] && !slot_offered[slot];
-      class_fits = grant_fire_i ? class_ok_after_grant_i[slot_req_q[slot].qos] :
-          class_ok_i[slot_req_q[slot].qos];
-      if (slot_bad_q[slot]) begin
-        admit = 1'b0;
-      end else if (!slot_needs_trk[slot]) begin
-        admit = !slot_bounce_q[slot] || (slot_granted[slot] && granted_ok_i);
-      end else if (slot_granted[slot] && (slot < AgentSlots)) begin
-        admit = granted_ok_i;
-      end else if (slot_granted[slot]) begin
-        admit = granted_ok_i && (!others_short_i[slot_req_q[slot].qos] || class_fits);
-      end else begin
-        admit = class_fits;
-      end
-      candidate[slot] = slot_idle[slot] && admit;
     end
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+    for (int unsigned sent = 0; sent < 2; sent++) begin
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-        class_candidate[cls][slot] = candidate[slot] && (slot_req_q[slot].qos == class_t'(cls));
+        class_fits = (sent != 0) ? class_ok_after_grant_i[slot_req_q[slot].qos] :
+            class_ok_i[slot_req_q[slot].qos];
+        if (slot_bad_q[slot]) begin
+          admit = 1'b0;
+        end else if (!slot_needs_trk[slot]) begin
+          admit = !slot_bounce_q[slot] || (slot_granted[slot] && granted_ok_i);
+        end else if (slot_granted[slot] && (slot < AgentSlots)) begin
+          admit = granted_ok_i;
+        end else if (slot_granted[slot]) begin
+          admit = granted_ok_i && (!others_short_i[slot_req_q[slot].qos] || class_fits);
+        end else begin
+          admit = class_fits;
+        end
+        candidate[sent][slot] = slot_idle[slot] && admit;
       end
-      offer_has[cls] = (class_candidate[cls] != '0);
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+          class_candidate[sent][cls][slot] = candidate[sent][slot]
+              && (slot_req_q[slot].qos == class_t'(cls));
+        end
+        offer_has[sent][cls] = (class_candidate[sent][cls] != '0);
+      end
     end
   end
 
@@ -284,6 +293,8 @@ module nhn_ingress_slots
   logic   [NumClasses-1:0]           grant_promoted;
   class_t                            offer_first_q;
   class_t                            grant_first_q;
+  logic   [           1:0]           choice_valid;
+  class_t [           1:0]           choice_class;
   logic                              sel_valid;
   class_t                            sel_class;
 
@@ -298,30 +309,62 @@ module nhn_ingress_slots
       class_promoted[cls] = waiting[cls] && (age_q[cls] >= aging_threshold_i[cls]);
       grant_promoted[cls] = owed_class_i[cls] && (grant_age_q[cls] >= aging_threshold_i[cls]);
     end
+    for (int unsigned sent = 0; sent < 2; sent++) begin
+      choice_valid[sent] = (offer_has[sent] != '0);
+      choice_class[sent] = pick_class(offer_has[sent], class_promoted, offer_first_q);
+    end
   end
 
-  assign sel_valid     = (offer_has != '0);
-  assign sel_class     = pick_class(offer_has, class_promoted, offer_first_q);
+  assign sel_valid     = grant_fire_i ? choice_valid[1] : choice_valid[0];
+  assign sel_class     = grant_fire_i ? choice_class[1] : choice_class[0];
   assign grant_class_o = pick_class(grant_has_i, grant_promoted, grant_first_q);
 
-  // round robin inside each class
-  slot_mask_t [NumClasses-1:0] class_gnt;
-  slot_idx_t  [NumClasses-1:0] class_idx;
-  logic       [NumClasses-1:0] class_gnt_valid;
-  slot_idx_t                   sel_slot;
+  // Round robin inside each class, from above the last offer and then from the bottom, with
+  // one mask for both candidate sets. The grant and the next mask come from prefix ORs of the
+  // requests, which keep a carry chain and an index decode off the mask.
+  slot_mask_t [NumClasses-1:0]                 class_mask_q;
+  slot_mask_t [           1:0][NumClasses-1:0] class_gnt;
+  slot_mask_t [           1:0][NumClasses-1:0] class_mask_next;
+  slot_mask_t [           1:0]                 choice_gnt;
+  slot_idx_t                                   sel_slot;
+  slot_mask_t                                  masked;
+  slot_mask_t                                  below_masked;
+  slot_mask_t                                  below_any;
+  slot_mask_t                                  lower_mask;
 
-  for (genvar cls = 0; cls < NumClasses; cls++) begin : g_class_arb
-    nhn_rr_arb #(
-        .Width(NumSlots)
-    ) u_arb (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .req_i    (class_candidate[cls]),
-        .advance_i(load_offer && (sel_class == class_t'(cls))),
-        .gnt_o    (class_gnt[cls]),
-        .idx_o    (class_idx[cls]),
-        .valid_o  (class_gnt_valid[cls])
-    );
+  always_comb begin
+    for (int unsigned sent = 0; sent < 2; sent++) begin
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        masked = class_candidate[sent][cls] & class_mask_q[cls];
+        for (int unsigned bit_idx = 0; bit_idx < NumSlots; bit_idx++) begin
+          lower_mask            = (slot_mask_t'(1) << bit_idx) - slot_mask_t'(1);
+          below_masked[bit_idx] = |(masked & lower_mask);
+          below_any[bit_idx]    = |(class_candidate[sent][cls] & lower_mask);
+        end
+        if (masked != '0) begin
+          class_gnt[sent][cls]       = masked & ~below_masked;
+          class_mask_next[sent][cls] = below_masked;
+        end else begin
+          class_gnt[sent][cls]       = class_candidate[sent][cls] & ~below_any;
+          class_mask_next[sent][cls] = below_any;
+        end
+        class_mask_next[sent][cls] = class_mask_next[sent][cls]
+            | {NumSlots{class_gnt[sent][cls][NumSlots-1]}};
+      end
+      choice_gnt[sent] = class_gnt[sent][choice_class[sent]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_mask_q <= '1;
+    end else begin
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        if (load_offer && (sel_class == class_t'(cls))) begin
+          class_mask_q[cls] <= grant_fire_i ? class_mask_next[1][cls] : class_mask_next[0][cls];
+        end
+      end
+    end
   end
 
   // the offer is loaded through the one-hot grant, which is shorter than a decoded index
@@ -330,15 +373,16 @@ module nhn_ingress_slots
   logic       sel_needs_trk;
   logic       sel_granted;
 
-  assign sel_slot = class_idx[sel_class];
-  assign sel_gnt  = class_gnt[sel_class];
+  assign sel_gnt = grant_fire_i ? choice_gnt[1] : choice_gnt[0];
 
   always_comb begin
     sel_req       = '0;
     sel_needs_trk = 1'b0;
     sel_granted   = 1'b0;
+    sel_slot      = '0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       sel_req       = req_t'(sel_req | (slot_req_q[slot] & {$bits(req_t) {sel_gnt[slot]}}));
+      sel_slot      = sel_slot | (slot_idx_t'(slot) & {SlotIdxW{sel_gnt[slot]}});
       sel_needs_trk = sel_needs_trk | (sel_gnt[slot] && slot_needs_trk[slot]);
       sel_granted   = sel_granted | (sel_gnt[slot] && slot_granted[slot]);
     end
@@ -464,10 +508,6 @@ module nhn_ingress_slots
     end
   end
 
-  logic unused_arb;
-
-  assign unused_arb = ^class_gnt_valid;
-
   // checks
   `NHN_ASSERT(a_ingress_offer_live,
               !offer_valid_q || (slot_valid_q[offer_slot_q] && !slot_wait_q[offer_slot_q]))
@@ -479,6 +519,16 @@ module nhn_ingress_slots
   `NHN_ASSERT_NEVER(a_ingress_retry_offered,
                     retry_fire_i && load_offer && (sel_slot == retry_slot_i))
   `NHN_ASSERT_NEVER(a_ingress_io_grant_twice, io_grant_i && io_grant_q[grant_class_o])
+
+  for (genvar sent = 0; sent < 2; sent++) begin : g_choice_check
+    for (genvar cls = 0; cls < NumClasses; cls++) begin : g_class
+      `NHN_ASSERT_ONEHOT0(a_ingress_class_gnt_onehot, class_gnt[sent][cls])
+      `NHN_ASSERT(a_ingress_class_gnt_subset,
+                  (class_gnt[sent][cls] & ~class_candidate[sent][cls]) == '0)
+      `NHN_ASSERT(a_ingress_class_gnt_any,
+                  (class_candidate[sent][cls] == '0) || (class_gnt[sent][cls] != '0))
+    end
+  end
 
   `NHN_STATIC_ASSERT(g_class_turn_check, NumClasses == (1 << ClassW),
                      "the promoted-class turn wraps through the class field")
