@@ -4,7 +4,8 @@ Design review
 The plan was reviewed twice against the requirements before the RTL was written.
 Findings R1 to R12 come from the first review and S1 to S6 from the second. Every
 finding was shown with a failing case and is resolved in the plan and the interface
-specification. Tests are named ``<build>/<test>`` as listed in ``dv/tb/tests.list``.
+specification. Tests are named ``<build>/<test>`` as listed in ``dv/tb/tests.list``
+and, for the unit benches, ``dv/unit/tests.list``.
 The model counterexamples and their tests are listed in
 the model results document.
 
@@ -61,9 +62,12 @@ the model results document.
        completes only after that.
      - ``large/r5_write_held``, ``small/r5_write_held`` (write tracking held by AW
        backpressure, then a read of the line), ``large/r5_io_write_held`` and
-       ``small/r5_io_write_held`` for an I/O write, and ``large/atomic_counter_held``,
-       ``small/atomic_counter_held``, ``large/atomic_counter`` and ``small/atomic_counter``
-       (every agent adds to one counter while AW is held)
+       ``small/r5_io_write_held`` for an I/O write, ``large/atomic_counter_held`` and
+       ``small/atomic_counter_held`` (every agent adds to one counter while AW is held),
+       ``large/r5_counter_table_full`` and ``small/r5_counter_table_full`` (the same
+       adds while write-backs waiting for B hold every write-tracking entry, and then
+       while AW is held), and ``large/atomic_counter``, ``small/atomic_counter`` (the
+       counter without backpressure)
    * - R6
      - A retried WriteBackFull loses its grant when the agent is disconnected,
        the sweep removes the agent, and a later read returns stale memory.
@@ -72,8 +76,8 @@ the model results document.
        waits for completion before the sweep.
      - ``large/ctrl/connect``, ``small/ctrl/connect`` (no sweep while the agent holds a
        request, grant, transaction or owed snoop response), and ``large/connect_mission``,
-       ``small/connect_mission`` (an agent disconnecting with a retried WriteBackFull and
-       an unanswered snoop; the written data reaches memory)
+       ``small/connect_mission`` (an agent disconnects with a retried WriteBackFull and
+       an unanswered snoop, and the written data reaches memory)
    * - R7
      - An idle agent is disconnected and reconnected and receives its credits
        twice, so its third request overruns the buffer.
@@ -109,7 +113,7 @@ the model results document.
        ``retry_reserve_zero`` and ``retry_reserve_two`` in both builds (one class busy
        alone holds every tracker outside the eviction reserve, and a class with demand
        gets its reservation). The grant bound is checked by the Verilator run of the proof
-       harness (``make formal``); the bounded proof is too shallow to reach it
+       harness (``make formal``), because the bounded proof is too shallow to reach it
    * - R11
      - Read at P0 and write at P4 on one bank port collide on sequential streams,
        capping the pipeline at 0.8 passes per cycle.

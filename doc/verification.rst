@@ -130,7 +130,7 @@ The bounds are the specification's figures for the formal build, which the inter
 specification gives under Completion and Grant bound. The grant figure is stated with
 the I/O port idle, so a wait that overlaps an I/O burst is not held to it. The
 counters of ``completes`` and ``granted`` start when a request is sent or retried, so
-no proof of 18 or 29 cycles can break them. The progress properties below split them
+no proof of 18 or 32 cycles can break them. The progress properties below split them
 into phases short enough for the proofs to reach.
 
 Progress properties
@@ -146,8 +146,10 @@ from the design: the pipeline never stalls after P0, a woken successor inherits 
 predecessor's way pin, and P0 holds an eviction tracker for a parked replay, so no
 tracker passes the pipeline a third time. The other limits were set above the longest
 phase of the Verilator runs (seeds 1 to 4 of 200,000 cycles, half of them with I/O
-bursts), by 10% to 25% or at least a few cycles. Each property is asserted as
-``f_<name>`` in the proofs and as ``a_formal_<name>`` in Verilator.
+bursts), by 10% to 25% or at least a few cycles. The longest phases in the table are
+those of the same four seeds rerun on commit 86ed8c8, where ``promote_bound`` is left
+with a margin of 2 cycles. Each property is asserted as ``f_<name>`` in the proofs and
+as ``a_formal_<name>`` in Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -176,31 +178,31 @@ bursts), by 10% to 25% or at least a few cycles. Each property is asserted as
    * - ``chain_bound``
      - A tracker in ``TRK_CHAIN``.
      - 40
-     - 32
+     - 35
    * - ``exec_bound``
      - A tracker in ``TRK_EXEC``.
      - 48
-     - 39
+     - 38
    * - ``admit_bound``
      - A request in admission.
      - 112
-     - 100
+     - 81
    * - ``deliver_bound``
      - A request in delivery.
      - 60
-     - 51
+     - 16
    * - ``promote_bound``
      - An owed grant after its first 64 cycles, with no I/O burst in flight.
      - 40
-     - 29
+     - 38
    * - ``gap_bound``
      - Cycles without a CreditGrant while a grant is owed, with no I/O burst in
        flight.
      - 40
      - 35
 
-Limits and the longest phases seen are in cycles unless stated. The long admissions
-and deliveries were all Evicts.
+Limits and the longest phases seen are in cycles unless stated. In the runs that the
+limits were set from, the long admissions and deliveries were all Evicts.
 
 Completion and grant bounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -237,7 +239,8 @@ that bound even where its parts are proved. Except for the pass and visit limits
 limits are the longest phases seen in the Verilator runs with a margin, not figures
 derived from the design, so the specification's figure stands and the harness checks
 256 cycles. The admission and delivery limits are the first to derive from the
-design. The longest completion in the Verilator runs of seeds 1 to 4 is 100 cycles. Each sum holds only as far as its parts do, and of the
+design. The longest completion in the Verilator runs of seeds 1 to 4 on commit 86ed8c8 is
+83 cycles. Each sum holds only as far as its parts do, and of the
 parts only ``pass_bound`` is proved unbounded (see Progress property results).
 
 The first 64 cycles of the wait for an owed grant, the aging threshold after reset,
@@ -537,8 +540,8 @@ Results
 The times are wall-clock times on a shared machine of eight cores that also ran two
 layouts, a synthesis and other builds, with the load average during the run. Where the
 load changed the wall-clock time most, the CPU time of the proof is given too. The
-``bmc``, Verilator and ``deep`` rows were run on the commit that gave the ``bmc`` and
-``deep`` tasks bitwuzla. Both ``prove`` rows ran beside a ``make formal`` under a load
+``bmc``, Verilator and ``deep`` rows were run on commit b2a24d2, which gave the ``bmc``
+and ``deep`` tasks bitwuzla. Both ``prove`` rows ran beside a ``make formal`` under a load
 average of 20 to 30. The other rows are older and ran under a load average of 20 to
 25, about 34 for ``make formal`` with the agent invariants, or 30 to 44 for the bound
 and I/O rows.
@@ -644,9 +647,12 @@ threshold of 64 cycles and the longest tracker hold time.
 Proof time
 ~~~~~~~~~~
 
-The ``bmc`` task checks 252 assertions: the six properties, the four progress
-properties that 18 cycles can break, 99 invariants of the harness and 143 of the RTL.
-The Yosys front end (read_slang, prep and the SMT-LIBv2 model) took 82 s of it at a
+The ``bmc`` task checks 337 assertions on commit 86ed8c8: the six properties, the four
+progress properties that 18 cycles can break, 150 invariants of the harness and 177 of
+the RTL, counted in the task's model after ``prep`` and its ``chformal`` steps. The
+engine comparison below was recorded in commit 26f3584, before the invariants of the
+fourth induction attempt, when the task checked 252 (99 invariants of the harness and
+143 of the RTL). The Yosys front end (read_slang, prep and the SMT-LIBv2 model) took 82 s of it at a
 load average of 4. With yices, steps 0 to 12 took 3.5 min together, and from step 13
 on each step took several times as long as the one before. The engines were compared
 on the whole task, side by side, from a load average of 4 that rose to 31 within
@@ -1156,13 +1162,12 @@ The test plan's cover points are SVA cover properties in
 Results
 ~~~~~~~
 
-The figures below are those of ``make coverage`` in a ``.ci/run`` on a fresh clone. They
-merge the data of 310 of the 313 tests of the plan, unit benches included. The three
-tests that fail as listed known issues (``retry_drain_reserve`` in both builds and
-``agent_bound_io_waiting`` in the small build) leave no data. The benches are built with
-``--output-split-cfuncs 1000`` and ``OPT_SLOW=-O0``, because without them the coverage
-registration function of the large testbench alone did not compile within 90 minutes.
-Exclusions and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 points).
+The figures below are those of ``make coverage`` in a ``.ci/run`` on a fresh clone of
+commit 6eedc88. They merge the data of all 319 tests of the plan, unit benches included,
+and all of them passed. The benches are built with ``--output-split-cfuncs 1000``
+and ``OPT_SLOW=-O0``, because without them the coverage registration function of the
+large testbench alone did not compile within 90 minutes. Exclusions and their reasons
+are listed in ``dv/coverage_exclusions.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -1173,17 +1178,17 @@ Exclusions and their reasons are listed in ``dv/coverage_exclusions.txt`` (24 po
      - Figure
      - Goal
    * - Lines
-     - 2445
-     - 2445
+     - 2520
+     - 2520
      - 100.0%
      - 90%
    * - Branches
-     - 2013
-     - 2013
+     - 2055
+     - 2055
      - 100.0%
      - 90%
 
-Every cover point is
+All 11 cover points are
 hit. The I/O slot reservation is counted by the cover points ``c_io_reserve_*`` in
 ``dv/cover/nhn_cover_io_slots.sv``, because the line counters of the arms of
 ``slot_reserve`` that end in a return never count.
