@@ -144,12 +144,15 @@ completion message arrives. An Evict that completes in the pipeline never takes 
 tracker, so it spends its whole life in admission. The pass and visit limits follow
 from the design: the pipeline never stalls after P0, a woken successor inherits its
 predecessor's way pin, and P0 holds an eviction tracker for a parked replay, so no
-tracker passes the pipeline a third time. The other limits were set above the longest
-phase of the Verilator runs (seeds 1 to 4 of 200,000 cycles, half of them with I/O
-bursts), by 10% to 25% or at least a few cycles. The longest phases in the table are
-those of the same four seeds rerun on commit 86ed8c8, where ``promote_bound`` is left
-with a margin of 2 cycles. Each property is asserted as ``f_<name>`` in the proofs and
-as ``a_formal_<name>`` in Verilator.
+tracker passes the pipeline a third time. The promote limit is the specification's
+grant figure for the formal build (128 cycles) less the 64-cycle aging threshold. The
+other limits were set above the longest phase of the Verilator runs (seeds 1 to 4 of
+200,000 cycles, half of them with I/O bursts), by 10% to 25% or at least a few cycles.
+The promote limit was set that way too, at 40 cycles, until a rebuild of the harness
+with the same seed drew other random traffic and an owed grant waited 119 cycles, 15
+past that limit and within the specification's 128. The longest phases in the table
+are those of seeds 1 to 4 on the commit that set the promote limit to 64. Each property
+is asserted as ``f_<name>`` in the proofs and as ``a_formal_<name>`` in Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -174,7 +177,7 @@ as ``a_formal_<name>`` in Verilator.
    * - ``park_bound``
      - A tracker in ``TRK_PARK``.
      - 8
-     - 3
+     - 2
    * - ``chain_bound``
      - A tracker in ``TRK_CHAIN``.
      - 40
@@ -182,24 +185,24 @@ as ``a_formal_<name>`` in Verilator.
    * - ``exec_bound``
      - A tracker in ``TRK_EXEC``.
      - 48
-     - 38
+     - 39
    * - ``admit_bound``
      - A request in admission.
      - 112
-     - 81
+     - 96
    * - ``deliver_bound``
      - A request in delivery.
      - 60
-     - 16
+     - 30
    * - ``promote_bound``
      - An owed grant after its first 64 cycles, with no I/O burst in flight.
-     - 40
-     - 38
+     - 64
+     - 55
    * - ``gap_bound``
      - Cycles without a CreditGrant while a grant is owed, with no I/O burst in
        flight.
      - 40
-     - 35
+     - 36
 
 Limits and the longest phases seen are in cycles unless stated. In the runs that the
 limits were set from, the long admissions and deliveries were all Evicts.
@@ -235,18 +238,18 @@ the completion bound is the sum below.
      - 280
 
 The sum exceeds the specification's 256 cycles, so this chain cannot yet establish
-that bound even where its parts are proved. Except for the pass and visit limits, the
+that bound even where its parts are proved. Except for the pass, visit and promote limits, the
 limits are the longest phases seen in the Verilator runs with a margin, not figures
 derived from the design, so the specification's figure stands and the harness checks
 256 cycles. The admission and delivery limits are the first to derive from the
-design. The longest completion in the Verilator runs of seeds 1 to 4 on commit 86ed8c8 is
-83 cycles. Each sum holds only as far as its parts do, and of the
+design. The longest completion in the Verilator runs of seeds 1 to 4, on the commit that set
+the promote limit to 64, is 113 cycles. Each sum holds only as far as its parts do, and of the
 parts only ``pass_bound`` is proved unbounded (see Progress property results).
 
 The first 64 cycles of the wait for an owed grant, the aging threshold after reset,
 are the time its class may need to be promoted. ``promote_bound`` limits the rest of
-the wait to 40 cycles, so the grant bound is 64 + 40 = 104 cycles, within the
-specification's 128. ``gap_bound`` limits the time between CreditGrants while one is
+the wait to 64 cycles, so the grant bound is 64 + 64 = 128 cycles, the
+specification's figure. ``gap_bound`` limits the time between CreditGrants while one is
 owed, which bounds the wait between the grants that a promoted class can still lose
 to other promoted classes.
 

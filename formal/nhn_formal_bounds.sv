@@ -17,7 +17,7 @@ module nhn_formal_bounds
     parameter int unsigned DeliverLimit = 60,
     parameter int unsigned VisitLimit   = 2,
     parameter int unsigned AgingLimit   = 64,
-    parameter int unsigned PromoteLimit = 40,
+    parameter int unsigned PromoteLimit = 64,
     parameter int unsigned GapLimit     = 40
 ) (
     input logic clk_i,
