@@ -59,3 +59,11 @@ export MACRO_PLACEMENT_TCL = $(NHN_ROOT)/syn/macro_place.tcl
 export MACRO_PLACE_HALO = 4 4
 export PLACE_PINS_ARGS = -exclude left:0-172 -exclude right:0-172 -exclude bottom:0-26 -exclude bottom:66-93
 endif
+
+# At the fast corner the clock tree of nhn_data_path reaches its registers about 240 ps
+# after the clock port, later than the 111 ps minimum input delay, and hold repair at its
+# inputs ran out of buffers (7,110 inserted, -180 ps left at 3,191 endpoints). Its inputs
+# are timed for hold from a clock that reaches the launching registers 200 ps late.
+ifeq ($(NHN_UNIT),nhn_data_path)
+export NHN_IO_HOLD_LATENCY = 200
+endif
