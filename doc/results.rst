@@ -146,93 +146,85 @@ boundaries, because constants and unused outputs are not propagated into the nex
 and a path through several units is mapped in pieces. The SF bits are counted from the
 macros placed under the SF array instance.
 
-Commit 913ac3b carries the shipped logic. Commit 2114e38 is the RTL before the tracker
-counts that the ingress reads were registered in nhn_trackers, and commit c6df95a
-registers them, splits the ingress and fixes the grant rule and round robin. Commit
-913ac3b also counts the RetryAcks in flight from the registered RetryAck choice, takes
-the grant round robin's requests from registered counts, and lets an agent whose
-RSP_OUT traffic does not move give up its turn.
+Commit 4884063 carries the shipped logic. Its ingress chooses the offer both without
+and with the CreditGrant of the cycle and lets the grant select one at the registers,
+so the grant choice no longer runs in series with the offer choice. Commit 913ac3b has
+the same logic with the earlier ingress, which chose the offer after the grant. Every
+other RTL file that synthesis reads is the same in both. The large build was
+synthesized from commit 86ed8c8 with the two ingress files of 4884063, which is the
+RTL of 4884063.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 15 15 15 17 14
+   :widths: 28 18 18 18 18
 
    * - Figure (``make synth``)
-     - Large, 2114e38
-     - Large, c6df95a
+     - Large, 4884063
+     - Small, 4884063
      - Large, 913ac3b
-     - Small, 913ac3b
      - Requirement
    * - Standard cells
-     - 646,961
-     - 647,260
+     - 649,356
+     - 205,485
      - 647,928
-     - 204,706
      -
    * - Standard-cell area
-     - 81,270 um^2
-     - 81,596 um^2
+     - 81,851 um^2
+     - 26,936 um^2
      - 81,575 um^2
-     - 26,873 um^2
      -
    * - Macros
      - 64 fakeram7_2048x39, 6 fakeregfile_32x46
-     - as 2114e38
-     - as 2114e38
      - 8 fakeram7_2048x39
+     - as 4884063
      -
    * - Macro area
      - 217,380 um^2
-     - 217,380 um^2
-     - 217,380 um^2
      - 27,096 um^2
+     - 217,380 um^2
      -
    * - SF bits per tracked line (netlist macros)
      - 39.00
      - 39.00
      - 39.00
-     - 39.00
      - at most 40
    * - Buffers added on high-fanout nets
-     - 52,362
-     - 52,307
+     - 52,550
+     - 16,960
      - 51,995
-     - 16,688
      -
    * - Worst setup slack at 2,222 ps
-     - -172.0 ps
-     - -222.0 ps
+     - +34.0 ps
+     - +443.3 ps
      - -243.1 ps
-     - +375.7 ps
      - 0 or more
    * - Total negative slack
-     - -2,105 ps
-     - -26,179 ps
+     - 0
+     - 0
      - -26,033 ps
      - 0
-     - 0
    * - Failing endpoints
-     - 28
-     - 276
+     - 0
+     - 0
      - 237
      - 0
-     - 0
 
-At 2114e38 every failing endpoint is a grant offer or grant register of
-nhn_ingress_grant, and the worst path (58 cells) starts at a tracker entry's phase
-register and runs through the tracker counts into the margin sums. From c6df95a on, no
-failing path starts in nhn_trackers. At 913ac3b every failing endpoint is in the
-ingress. The worst 18 are grant reservation counts of nhn_ingress_grant (-243.1 ps,
-58 cells), on paths that start at a stage valid register of nhn_req_pipe and run
-through the request slots into the counts. 75 request registers of nhn_ingress_slots
-(-151.4 ps) and 144 class arbiter masks (-135.8 ps) fail from an owed-grant count
-through the grant choice. The small build's worst path runs from the ingress request
-valid register through the grant choice into the offer register, with 375.7 ps to spare
-at 913ac3b and 262.6 ps at c6df95a.
+Both builds meet setup at 450 MHz before placement at 4884063. The large build's worst
+paths (+34.0 ps, 55 cells) start at a tracker entry's phase register and run through
+the snoop arbiter of nhn_trackers into the snoop-done registers of nhn_snoop. The next
+(+53.7 ps, 54 cells) start at a stage valid register of nhn_req_pipe, pass through
+nhn_trackers and end in the request registers of nhn_ingress_slots. The small build's
+worst path (+443.3 ps, 45 cells) runs from the ingress request valid register through
+the grant choice into the request registers.
 
-The large build took about 2 h 20 min to synthesize and 20 minutes to time at 913ac3b,
-beside two layouts at a load average of 10 to 30, and the small build 12 minutes in
-all.
+At 913ac3b every failing endpoint was in the ingress. The worst 18 were grant
+reservation counts of nhn_ingress_grant (-243.1 ps, 58 cells), on paths from a stage
+valid register of nhn_req_pipe through the request slots, the offer choice and the
+grant choice into the counts, and the others were request registers and class arbiter
+masks reached from an owed-grant count through the grant choice.
+
+The large build took 89 minutes to synthesize and time at a load average of 10 to 16,
+and the small build 21 minutes.
 
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -260,19 +252,31 @@ with OpenROAD's ``find_timing_paths -from [all_registers] -to [all_registers]``.
      - +642.5 ps
      - 0
    * - nhn_ingress
-     - 913ac3b
+     - 0bd2143 (shipped)
+     - 37,860
+     - 5,070 um^2
+     - +162.1 ps
+     - 0
+   * - nhn_ingress
+     - 913ac3b (offer chosen after the grant)
      - 36,257
      - 4,885 um^2
      - -7.0 ps
      - 7
 
-Alone, the shipped ingress fails register to register only in the offer register, from
-an owed-grant count through the grant round robin and the grant choice. The full build
-adds the paths that enter it from nhn_req_pipe and nhn_trackers. A retimed ingress that
-chose the offer both with and without the grant of the cycle met timing alone with
-+162.1 ps to spare, but it changed the grant order in the Verilator run of the proof
-harness, where an agent waited 119 cycles for a grant against the 104-cycle limit of
-``promote_bound``, so it was not shipped.
+The shipped ingress alone still fails against the port budgets, by -238.8 ps at 255
+request registers of nhn_ingress_slots reached from its ``trk_late_take_i`` input,
+because the budget gives that input 667 ps. In the full build that input is driven by
+nhn_trackers, and every path meets timing (above).
+
+The retimed ingress was checked against the earlier one cycle for cycle before it was
+shipped. A Verilator testbench that drove both with the same random inputs and compared
+every output in every cycle found no difference in about 36 million cycles of the
+formal, small and large configurations, and it caught a fault planted in a copy of the
+new offer choice within 2,139 cycles. A bounded SymbiYosys proof of the same
+equivalence from reset, with bitwuzla, passed 8 steps for the whole ingress, 6 for
+nhn_ingress_grant alone and 17 for nhn_ingress_slots alone before it was stopped. The
+testbenches of this check were not kept.
 
 nhn_snoop picks the oldest stored snoop. Its flow synthesis alone in the large build,
 timed at the slow corner before placement, was made on commit ef49f40, which introduced
@@ -312,73 +316,62 @@ cells and the standard-cell area.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 17 17 17 17 17
+   :widths: 20 20 20 20 20
 
    * - Unit
-     - Large, 2114e38
-     - Large, c6df95a
+     - Large, 4884063
+     - Small, 4884063
      - Large, 913ac3b
-     - Small, c6df95a
      - Small, 913ac3b
    * - u_trackers
-     - 171,337, 17,944 um^2
-     - 167,764, 17,808 um^2
+     - 169,095, 17,866 um^2
+     - 35,426, 3,868 um^2
      - 169,100, 17,867 um^2
-     - 36,136, 3,895 um^2
      - 35,577, 3,879 um^2
    * - u_snoop
-     - 57,945, 8,133 um^2
-     - 58,559, 8,221 um^2
      - 58,559, 8,221 um^2
      - 9,393, 1,295 um^2
+     - 58,559, 8,221 um^2
      - 9,393, 1,295 um^2
    * - u_data_path
-     - 173,448, 23,293 um^2
-     - 174,672, 23,348 um^2
+     - 173,226, 23,289 um^2
+     - 67,703, 9,386 um^2
      - 173,856, 23,298 um^2
-     - 67,426, 9,370 um^2
      - 67,773, 9,399 um^2
    * - u_io_port
-     - 70,127, 8,684 um^2
-     - 69,862, 8,678 um^2
+     - 70,142, 8,684 um^2
+     - 42,520, 5,562 um^2
      - 70,096, 8,680 um^2
-     - 42,497, 5,578 um^2
      - 42,437, 5,563 um^2
    * - u_req_pipe
-     - 58,795, 8,126 um^2
-     - 58,073, 8,048 um^2
      - 58,046, 8,047 um^2
-     - 12,721, 1,836 um^2
+     - 12,769, 1,838 um^2
+     - 58,046, 8,047 um^2
      - 12,769, 1,838 um^2
    * - u_mem_port
-     - 51,440, 6,625 um^2
-     - 51,408, 6,608 um^2
+     - 51,329, 6,606 um^2
+     - 16,166, 2,090 um^2
      - 51,220, 6,604 um^2
-     - 16,355, 2,098 um^2
      - 16,061, 2,085 um^2
    * - u_ingress
-     - 33,384, 4,498 um^2
-     - 36,620, 4,891 um^2
+     - 38,057, 5,122 um^2
+     - 13,143, 1,751 um^2
      - 35,912, 4,836 um^2
-     - 12,313, 1,662 um^2
      - 12,399, 1,673 um^2
    * - u_rsp_out
-     - 18,083, 2,539 um^2
-     - 17,964, 2,568 um^2
+     - 18,257, 2,550 um^2
+     - 4,219, 600 um^2
      - 18,251, 2,545 um^2
-     - 4,180, 598 um^2
      - 4,146, 596 um^2
    * - u_rsp_in
-     - 6,662, 911 um^2
-     - 6,515, 906 um^2
+     - 6,627, 910 um^2
+     - 1,463, 203 um^2
      - 6,646, 910 um^2
-     - 1,462, 204 um^2
      - 1,468, 203 um^2
    * - u_ctrl
-     - 5,494, 720 um^2
-     - 5,577, 724 um^2
+     - 5,772, 756 um^2
+     - 2,392, 331 um^2
      - 5,996, 770 um^2
-     - 2,456, 339 um^2
      - 2,392, 331 um^2
 
 Layout
@@ -472,13 +465,13 @@ cells take 44% of the core.
 Routed units
 ~~~~~~~~~~~~
 
-Seven units pass ``make pnr`` with the floorplan above (``make pnr PNR_UNITS=<unit>``).
-For each of them the logic that synthesis reads is the shipped RTL, because later
-commits add only invariants and checks to these units.
+Eight units pass ``make pnr`` with the floorplan above (``make pnr PNR_UNITS=<unit>``).
+For each of them the logic that synthesis reads is the shipped RTL, because the later
+commits change only invariants, checks and other units.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 12 12 12 12 12 12
+   :widths: 12 11 11 11 11 11 11 11 11
 
    * - Figure (``make pnr``)
      - nhn_ctrl
@@ -487,6 +480,7 @@ commits add only invariants and checks to these units.
      - nhn_snoop
      - nhn_mem_port
      - nhn_trackers
+     - nhn_io_port
      - nhn_ingress
    * - RTL commit
      - 208a20a
@@ -495,7 +489,8 @@ commits add only invariants and checks to these units.
      - 208a20a
      - 208a20a
      - 913ac3b
-     - 6eedc88
+     - 86ed8c8
+     - 4884063
    * - Load average
      - 6 to 10
      - 6 to 10
@@ -503,7 +498,8 @@ commits add only invariants and checks to these units.
      - 6 to 10
      - 6 to 10
      - 15 to 30
-     - 3 to 9
+     - 5 to 16
+     - 10 to 16
    * - Standard cells
      - 2,414
      - 677
@@ -511,7 +507,8 @@ commits add only invariants and checks to these units.
      - 2,635
      - 8,087
      - 7,199
-     - 7,984
+     - 33,914
+     - 8,946
    * - Standard-cell area
      - 312.4 um^2
      - 96.2 um^2
@@ -519,7 +516,8 @@ commits add only invariants and checks to these units.
      - 346.3 um^2
      - 1,053.6 um^2
      - 868.6 um^2
-     - 1,101.8 um^2
+     - 4,457.7 um^2
+     - 1,211.1 um^2
    * - Core area
      - 917.7 um^2
      - 310.8 um^2
@@ -527,7 +525,8 @@ commits add only invariants and checks to these units.
      - 1,039.3 um^2
      - 6,021.4 um^2
      - 2,729.5 um^2
-     - 3,410.7 um^2
+     - 13,379.1 um^2
+     - 3,793.0 um^2
    * - Die area
      - 1,049.6 um^2
      - 391.5 um^2
@@ -535,7 +534,8 @@ commits add only invariants and checks to these units.
      - 1,182.3 um^2
      - 6,362.8 um^2
      - 2,962.4 um^2
-     - 3,664.5 um^2
+     - 13,887.7 um^2
+     - 4,054.6 um^2
    * - Utilization
      - 34.0%
      - 31.0%
@@ -543,7 +543,8 @@ commits add only invariants and checks to these units.
      - 33.3%
      - 17.5%
      - 31.8%
-     - 32.3%
+     - 33.3%
+     - 31.9%
    * - Nets routed, unrouted
      - 3,080, 0
      - 799, 0
@@ -551,8 +552,10 @@ commits add only invariants and checks to these units.
      - 2,990, 0
      - 9,075, 0
      - 8,096, 0
-     - 8,825, 0
+     - 34,878, 0
+     - 9,797, 0
    * - Router DRC violations
+     - 0
      - 0
      - 0
      - 0
@@ -567,7 +570,8 @@ commits add only invariants and checks to these units.
      - 687.5 ps
      - 544.1 ps
      - 284.3 ps
-     - 44.8 ps
+     - 748.2 ps
+     - 80.2 ps
    * - Worst hold slack, WC
      - 11.6 ps
      - 20.2 ps
@@ -575,7 +579,8 @@ commits add only invariants and checks to these units.
      - 15.4 ps
      - 25.0 ps
      - 23.4 ps
-     - 25.5 ps
+     - 36.5 ps
+     - 23.9 ps
    * - Worst setup slack, BC
      - 845.6 ps
      - 1,300.3 ps
@@ -583,7 +588,8 @@ commits add only invariants and checks to these units.
      - 796.5 ps
      - 734.9 ps
      - 613.9 ps
-     - 501.3 ps
+     - 1,158.0 ps
+     - 520.3 ps
    * - Worst hold slack, BC
      - 29.1 ps
      - 38.4 ps
@@ -591,19 +597,22 @@ commits add only invariants and checks to these units.
      - 37.8 ps
      - 37.1 ps
      - 36.0 ps
-     - 36.8 ps
+     - 36.2 ps
+     - 36.1 ps
 
 nhn_trackers took 88 minutes of detailed routing, and its five passes ended with 2,452,
-404, 281, 1 and 0 violations, with the router at 3.4 GB at its peak. nhn_ingress took
-35 minutes in all, and its passes ended with 2,004, 230, 101 and 0 violations.
+404, 281, 1 and 0 violations, with the router at 3.4 GB at its peak. nhn_io_port took
+2 h 13 min in all, 1 h 42 min of it in detailed routing with the router at 11.4 GB at
+its peak, and its passes ended with 6,186, 488, 245, 1 and 0 violations. nhn_ingress
+took 56 minutes in all, and its passes ended with 2,221, 304, 168, 5 and 0 violations.
 
 Units without a routed layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Three units have no routed layout, so their routing, router DRC and post-route timing
-are unknown. Each run was stopped in or before detailed routing because it could not
-finish in the time available. The figures are the last that the flow reported, with
-the parasitics of that stage.
+Two units have no routed layout, so their routing, router DRC and post-route timing
+are unknown. Each run was stopped in detailed routing because it could not finish in
+the time available. The figures are the last that the flow reported, with the
+parasitics of that stage.
 
 .. list-table::
    :header-rows: 1
@@ -611,46 +620,58 @@ the parasitics of that stage.
 
    * - Figure (``make pnr``, last stage reached)
      - nhn_req_pipe
-     - nhn_io_port
+     - nhn_data_path
    * - RTL commit
      - 2114e38
-     - 913ac3b
+     - 86ed8c8, with the input hold clock of a9a2459
    * - Last stage finished
      - global routing
      - global routing
    * - Standard cells, with tap, end and buffer cells
      - 9,211
-     - 30,861
+     - 35,552
    * - Standard-cell area
      - 966.0 um^2
-     - 4,538 um^2
+     - 4,869.3 um^2
    * - Macro area
      - 6,774.0 um^2
      - none
    * - Core area
      - not kept
-     - 13,379.1 um^2
+     - 15,857.8 um^2
    * - Die area
      - 18,384.8 um^2
-     - not kept
+     - 16,407.6 um^2
    * - Utilization
      - 43.6%
-     - 34%
+     - 31%
    * - Worst setup slack, WC
      - 137.4 ps
-     - 690.8 ps
+     - 269.2 ps
+   * - Worst hold slack
+     - not kept
+     - 39.6 ps
    * - Detailed routing when stopped
      - first pass 1,135 violations in 40 minutes, second pass at 30% with 815
-     - first pass 6,186 violations in 36 minutes, the router at 10.8 GB, second pass
-       at 10%
+     - third attempt, stopped in the second pass after 6,732 first-pass violations
 
 nhn_req_pipe was run at a load average of about 33, and this was the best of its three
-attempts. The router of nhn_io_port grew past 10 GB while two other layouts, two
-syntheses and the CI steps shared the 24 GB machine, so it was stopped to keep the
-others running. nhn_data_path was started on commit 2114e38 at the earlier settings of
-40% utilization and a placement density of 0.60, and was stopped after 77 minutes in the
-pin access of global routing. It has not been laid out with the current floorplan.
+attempts.
 
+nhn_data_path has had three attempts. The first, on commit 2114e38 at the earlier
+settings of 40% utilization and a placement density of 0.60, was stopped after 77
+minutes in the pin access of global routing. The second, on commit 86ed8c8 with the
+floorplan above, failed in clock tree synthesis. Sized for its 2,103 ports, the core
+is about 126 um on a side, and at the fast corner its clock tree reached the registers
+238 ps after the clock port, so the registers fed straight from the inputs, and the
+reset removal checks, failed hold by up to 231 ps against the 111 ps minimum input
+delay, at 3,191 endpoints. Hold repair reached the flow's buffer limit after 7,110
+buffers with -180 ps left. In a chip the registers that drive these inputs sit on the
+same clock tree, so the third attempt times the unit's inputs for hold from a copy of
+the clock that reaches them 200 ps late (``NHN_IO_HOLD_LATENCY`` in ``syn/config.mk``,
+applied by ``syn/constraints.sdc``), while setup is still timed from the ideal edge and
+the outputs keep their budgets. Hold repair then needed 12 buffers at 28 endpoints,
+global routing had no overflow, and setup and hold were met after global routing.
 Gate-level simulation
 ---------------------
 
@@ -687,10 +708,10 @@ and credit output, so the check can fail.
      - Netlist
      - Result
    * - ``make gls`` (``smoke``, seed 1)
-     - commit 6eedc88, 90,457 cells
+     - commit 4884063, 90,544 cells
      - pass
    * - ``make gls-x``
-     - commit 6eedc88, 90,457 cells
+     - commit 4884063, 90,544 cells
      - pass
    * - ``make gls`` (``smoke``, seed 1) with the platform's flop models
      - commit 913ac3b, 90,064 cells
@@ -699,46 +720,43 @@ and credit output, so the check can fail.
 Continuous integration
 ----------------------
 
-``.ci/run`` was run with ``env -i PATH=$PATH HOME=$(mktemp -d) CI=true bash .ci/run`` on
-a fresh clone of commit 6eedc88, with four jobs, beside a layout, a synthesis and a
-gate-level build (a load average of about 3 to 9). The run passed in 1,302 s, about
-22 minutes, and ``build/`` peaked at about 1,664 MB. No run on an idle machine or on two
-cores was measured.
+``.ci/run`` was run with ``env -i PATH=$PATH HOME=$(mktemp -d) CI=true CI_JOBS=3 bash
+.ci/run`` on a fresh clone of commit 4884063, with three jobs, beside two layouts, two
+syntheses, a gate-level run and the helpers' test runs (a load average of about 10 to 16
+on eight cores). The run passed in 2,285 s, about 38 minutes, and ``build/`` peaked at
+about 1,420 MB. No run on an idle machine or on two cores was measured.
 
 .. list-table::
    :header-rows: 1
    :widths: 60 20 20
 
-   * - Step (``.ci/run``, 6eedc88)
+   * - Step (``.ci/run``, 4884063)
      - Wall-clock
      - CPU
    * - ``make lint``
-     - 35 s
-     - 51 s
+     - 54 s
+     - 76 s
    * - ``make elab``
-     - 39 s
-     - 53 s
-   * - ``make test`` (319 tests, all pass)
-     - 634 s
-     - 2,880 s
-   * - ``make coverage`` (100% of 2,520 lines and 2,055 branches, 11 of 11 cover
+     - 55 s
+     - 70 s
+   * - ``make test`` (322 tests, all pass)
+     - 1,171 s
+     - 3,155 s
+   * - ``make coverage`` (100% of 2,565 lines and 2,082 branches, 11 of 11 cover
        points)
-     - 14 s
-     - 14 s
+     - 18 s
+     - 17 s
    * - ``make mutants`` (40 CI rows, all killed)
-     - 255 s
-     - 1,338 s
+     - 535 s
+     - 1,402 s
    * - ``make formal``
-     - 325 s
-     - 411 s
+     - 452 s
+     - 530 s
 
-The run used about 79 minutes of CPU time, so on two cores it would take longer than
-the half-hour aim. The ``bmc`` task of the formal step took 324 s with bitwuzla. In the
-mutants step M21 took 20 s, M27 40 s and M23 164 s.
-
-The test list now holds 322 tests. ``r5_counter_table_full`` in both builds and
-``err_dat_opcode`` in the large build were added after commit 6eedc88, and no CI run of
-the 322 tests is recorded here yet.
+The run used about 87 minutes of CPU time, so on two cores it would take longer than
+the half-hour aim. The ``bmc`` task of the formal step took 451 s with bitwuzla. In the
+mutants step M21 took 46 s, M27 97 s and M23 343 s. The run before it, on commit
+6eedc88 with four jobs at a load average of 3 to 9, passed its 319 tests in 1,302 s.
 
 Mutant builds
 ~~~~~~~~~~~~~

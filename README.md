@@ -154,29 +154,25 @@ The other checks of a release have these results.
 
 | check | target | commit | result |
 |---|---|---|---|
-| SF bits per tracked line, netlist macros | `make synth` | 913ac3b | 39.00 in both builds |
-| setup at 450 MHz before placement | `make synth` | 913ac3b | large fails by -243.1 ps at 237 endpoints, small passes with +375.7 ps |
-| layout of the pnr build, unit by unit | `make pnr` | 208a20a, 913ac3b, 6eedc88 | 7 of 10 units routed with no DRC violation and no negative slack at WC and BC, 3 units not routed |
-| netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 6eedc88 | pass |
-| lint of the large, small, formal and pnr builds | `make lint` | 86ed8c8 | pass |
-| CI, four jobs | `.ci/run` | 6eedc88 | pass in 1,302 s, with 319 of 319 tests, 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
+| SF bits per tracked line, netlist macros | `make synth` | 4884063 | 39.00 in both builds |
+| setup at 450 MHz before placement | `make synth` | 4884063 | both builds pass, large with +34.0 ps and small with +443.3 ps to spare |
+| layout of the pnr build, unit by unit | `make pnr` | 208a20a, 913ac3b, 86ed8c8, 4884063 | 8 of 10 units routed with no DRC violation and no negative slack at WC and BC, nhn_req_pipe and nhn_data_path not routed |
+| netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 4884063 | pass |
+| lint of the large, small, formal and pnr builds | `make lint` | 4884063 | pass |
+| CI, three jobs | `.ci/run` | 4884063 | pass in 2,285 s under load, with 322 of 322 tests, 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
 | random tests, 20 seeds | `make regress` | be8ea88 | 640 of 640 runs (the list then had 32 random tests, and now has 34) |
-| bounded proof to 18 cycles and proof harness in Verilator | `make formal` | 6eedc88 | pass |
+| bounded proof to 18 cycles and proof harness in Verilator | `make formal` | 4884063 | pass |
 | k-induction of one active tracker per line | `make formal-prove` | 753c0aa | fails its induction step on `i_buffer_steps` |
-
-The test list holds 322 tests. No CI run of all 322 is recorded yet.
 
 ## Release status
 
 Release 1.0 is declared only when every unit is built, both builds meet timing in `make
 synth`, `make pnr` passes, and the known issues hold no data corruption or hang. Every
-unit is built, and the small build meets timing at commit 913ac3b. These are missing:
+unit is built, and both builds meet timing in `make synth` at commit 4884063, the
+shipped RTL. These are missing:
 
-- The large build fails setup in `make synth` by -243.1 ps at 237 endpoints of the
-  ingress at commit 913ac3b, whose logic is the shipped RTL (doc/results.rst, Synthesis
-  and timing).
-- `make pnr` passes for seven units. nhn_req_pipe, nhn_io_port and nhn_data_path have
-  no routed layout (doc/results.rst, Layout).
+- `make pnr` passes for eight units. nhn_req_pipe and nhn_data_path have no routed
+  layout (doc/results.rst, Layout).
 - The known issues hold one wait that no bound is shown for: I/O requests of two
   reserved classes that may lose every freed tracker to granted agent resends, read
   from the logic and not seen in simulation.
@@ -186,8 +182,9 @@ unit is built, and the small build meets timing at commit 913ac3b. These are mis
 Each item names what fails or is missing and why. dv/known_issues.txt lists the same
 items, one line each, with the figures.
 
-- The large build fails setup at 450 MHz in `make synth` by -243.1 ps at 237 ingress
-  endpoints at commit 913ac3b. The small build meets timing.
+- The large build meets setup at 450 MHz in `make synth` with 34.0 ps to spare at
+  commit 4884063, timed before placement without wire parasitics, so placement and
+  routing may take that margin. Only the units of the pnr build are laid out.
 - While I/O requests of two reserved classes both wait with no tracker of their
   classes, granted agent resends can take every tracker that frees, so the
   specification's I/O bound J holds only while at most one such class waits. This was
@@ -217,15 +214,16 @@ items, one line each, with the figures.
   operations). When nothing at the ports shows the order, the reference model keeps both
   values possible until a transfer of the line shows it. The random I/O tests print the
   count as `RESULT io_writes`.
-- `make pnr` has no routed layout of nhn_req_pipe, nhn_io_port and nhn_data_path, so
-  their routing, router DRC and post-route timing are unknown. The units are laid out
+- `make pnr` has no routed layout of nhn_req_pipe and nhn_data_path, so their
+  routing, router DRC and post-route timing are unknown. The units are laid out
   one at a time, so a path between units is timed only against the port budgets.
 - At the fast corner (BC), OpenSTA reports that the timing arcs of the XOR and XNOR
   cells of the platform's FF library are not found in the SS library cells (STA-1111),
   so the fast-corner delays of those cells are in doubt.
-- `.ci/run` took 22 minutes with four jobs and about 79 minutes of CPU time, so on two
-  cores it would take longer than the half-hour aim. No run on an idle machine or on
-  two cores was measured.
+- `.ci/run` took 38 minutes with three jobs on a loaded machine and 22 minutes with four
+  at a lower load, using about 80 to 90 minutes of CPU time, so on two cores it would
+  take longer than the half-hour aim. No run on an idle machine or on two cores was
+  measured.
 - The retry monitor measures H and S at the ports from above, so tests that hold
   responses or run long bursts raise the grant bound far above the waits it judges. It
   states no bound for a wait in which the agent stalled its RSP_OUT traffic, and it
