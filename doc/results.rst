@@ -427,7 +427,8 @@ and each unit's flow runs in ``build/pnr``.
 
 Every port of a unit gets the budgets of ``syn/constraints.sdc`` against the 2,222 ps
 clock. Every input and output, the reset input included, has an external delay of at
-most 667 ps and at least 111 ps (30% and 5% of the period). A path that crosses units
+most 667 ps and at least 111 ps (30% and 5% of the period), and the inputs of
+nhn_data_path are timed for hold from a clock 200 ps late (see Routed units). A path that crosses units
 is therefore timed in layout only against these budgets, and whole only by
 ``make synth`` before placement.
 
@@ -465,13 +466,15 @@ cells take 44% of the core.
 Routed units
 ~~~~~~~~~~~~
 
-Eight units pass ``make pnr`` with the floorplan above (``make pnr PNR_UNITS=<unit>``).
+Nine units pass ``make pnr`` with the floorplan above (``make pnr PNR_UNITS=<unit>``).
 For each of them the logic that synthesis reads is the shipped RTL, because the later
-commits change only invariants, checks and other units.
+commits change only invariants, checks and other units. nhn_data_path was laid out on
+commit 86ed8c8 with the flow settings of commit a9a2459, which time its inputs for hold
+from a clock 200 ps late (see below).
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 11 11 11 11 11 11 11 11
+   :widths: 10 10 10 10 10 10 10 10 10 10
 
    * - Figure (``make pnr``)
      - nhn_ctrl
@@ -481,6 +484,7 @@ commits change only invariants, checks and other units.
      - nhn_mem_port
      - nhn_trackers
      - nhn_io_port
+     - nhn_data_path
      - nhn_ingress
    * - RTL commit
      - 208a20a
@@ -490,6 +494,7 @@ commits change only invariants, checks and other units.
      - 208a20a
      - 913ac3b
      - 86ed8c8
+     - 86ed8c8, flow of a9a2459
      - 4884063
    * - Load average
      - 6 to 10
@@ -498,6 +503,7 @@ commits change only invariants, checks and other units.
      - 6 to 10
      - 6 to 10
      - 15 to 30
+     - 5 to 16
      - 5 to 16
      - 10 to 16
    * - Standard cells
@@ -508,6 +514,7 @@ commits change only invariants, checks and other units.
      - 8,087
      - 7,199
      - 33,914
+     - 33,308
      - 8,946
    * - Standard-cell area
      - 312.4 um^2
@@ -517,6 +524,7 @@ commits change only invariants, checks and other units.
      - 1,053.6 um^2
      - 868.6 um^2
      - 4,457.7 um^2
+     - 4,801.7 um^2
      - 1,211.1 um^2
    * - Core area
      - 917.7 um^2
@@ -526,6 +534,7 @@ commits change only invariants, checks and other units.
      - 6,021.4 um^2
      - 2,729.5 um^2
      - 13,379.1 um^2
+     - 15,857.8 um^2
      - 3,793.0 um^2
    * - Die area
      - 1,049.6 um^2
@@ -535,6 +544,7 @@ commits change only invariants, checks and other units.
      - 6,362.8 um^2
      - 2,962.4 um^2
      - 13,887.7 um^2
+     - 16,407.6 um^2
      - 4,054.6 um^2
    * - Utilization
      - 34.0%
@@ -544,6 +554,7 @@ commits change only invariants, checks and other units.
      - 17.5%
      - 31.8%
      - 33.3%
+     - 30.3%
      - 31.9%
    * - Nets routed, unrouted
      - 3,080, 0
@@ -553,8 +564,10 @@ commits change only invariants, checks and other units.
      - 9,075, 0
      - 8,096, 0
      - 34,878, 0
+     - 34,061, 0
      - 9,797, 0
    * - Router DRC violations
+     - 0
      - 0
      - 0
      - 0
@@ -571,6 +584,7 @@ commits change only invariants, checks and other units.
      - 544.1 ps
      - 284.3 ps
      - 748.2 ps
+     - 335.0 ps
      - 80.2 ps
    * - Worst hold slack, WC
      - 11.6 ps
@@ -580,6 +594,7 @@ commits change only invariants, checks and other units.
      - 25.0 ps
      - 23.4 ps
      - 36.5 ps
+     - 82.8 ps
      - 23.9 ps
    * - Worst setup slack, BC
      - 845.6 ps
@@ -589,6 +604,7 @@ commits change only invariants, checks and other units.
      - 734.9 ps
      - 613.9 ps
      - 1,158.0 ps
+     - 707.4 ps
      - 520.3 ps
    * - Worst hold slack, BC
      - 29.1 ps
@@ -598,80 +614,64 @@ commits change only invariants, checks and other units.
      - 37.1 ps
      - 36.0 ps
      - 36.2 ps
+     - 36.6 ps
      - 36.1 ps
 
 nhn_trackers took 88 minutes of detailed routing, and its five passes ended with 2,452,
 404, 281, 1 and 0 violations, with the router at 3.4 GB at its peak. nhn_io_port took
 2 h 13 min in all, 1 h 42 min of it in detailed routing with the router at 11.4 GB at
-its peak, and its passes ended with 6,186, 488, 245, 1 and 0 violations. nhn_ingress
-took 56 minutes in all, and its passes ended with 2,221, 304, 168, 5 and 0 violations.
+its peak, and its passes ended with 6,186, 488, 245, 1 and 0 violations.
+nhn_data_path took 2 h 49 min in all, 34 minutes of which it was held at the start of
+detailed routing to leave memory to another layout, and its passes ended with 6,732, 633, 259, 6 and 0
+violations, with the router at 13.0 GB at its peak. nhn_ingress took 56 minutes in all,
+and its passes ended with 2,221, 304, 168, 5 and 0 violations.
 
-Units without a routed layout
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+nhn_data_path has a core of about 126 um on a side, sized for its 2,103 ports, and at
+the fast corner its clock tree reaches the registers about 238 ps after the clock port.
+With the inputs timed from the ideal clock edge, the registers fed straight from the
+inputs, and the reset removal checks, failed hold by up to 231 ps against the 111 ps
+minimum input delay at 3,191 endpoints, and hold repair in clock tree synthesis stopped
+at the flow's buffer limit after 7,110 buffers with -180 ps left (commit 86ed8c8). In a
+chip the registers that drive these inputs sit on the same clock tree, so the unit's
+inputs are timed for hold from a copy of the clock that reaches them 200 ps late
+(``NHN_IO_HOLD_LATENCY`` in ``syn/config.mk``, applied by ``syn/constraints.sdc``).
+Setup is still timed from the ideal edge, and the outputs keep their budgets. Hold
+repair then needed 12 buffers at 28 endpoints. An earlier run at 40% utilization and a
+placement density of 0.60 (commit 2114e38) was stopped in global routing.
 
-Two units have no routed layout, so their routing, router DRC and post-route timing
-are unknown. Each run was stopped in detailed routing because it could not finish in
-the time available. The figures are the last that the flow reported, with the
-parasitics of that stage.
+Unit without a routed layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+nhn_req_pipe has no routed layout, so its routing, router DRC and post-route timing are
+unknown. Its best run of three, on commit 2114e38 at a load average of about 33, was
+stopped in detailed routing because it could not finish in the time available. The
+figures are the last that the flow reported, with the parasitics of that stage.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 36 36
+   :widths: 50 50
 
    * - Figure (``make pnr``, last stage reached)
      - nhn_req_pipe
-     - nhn_data_path
    * - RTL commit
      - 2114e38
-     - 86ed8c8, with the input hold clock of a9a2459
    * - Last stage finished
-     - global routing
      - global routing
    * - Standard cells, with tap, end and buffer cells
      - 9,211
-     - 35,552
    * - Standard-cell area
      - 966.0 um^2
-     - 4,869.3 um^2
    * - Macro area
      - 6,774.0 um^2
-     - none
-   * - Core area
-     - not kept
-     - 15,857.8 um^2
    * - Die area
      - 18,384.8 um^2
-     - 16,407.6 um^2
    * - Utilization
      - 43.6%
-     - 31%
    * - Worst setup slack, WC
      - 137.4 ps
-     - 269.2 ps
-   * - Worst hold slack
-     - not kept
-     - 39.6 ps
    * - Detailed routing when stopped
      - first pass 1,135 violations in 40 minutes, second pass at 30% with 815
-     - third attempt, stopped in the second pass after 6,732 first-pass violations
 
-nhn_req_pipe was run at a load average of about 33, and this was the best of its three
-attempts.
-
-nhn_data_path has had three attempts. The first, on commit 2114e38 at the earlier
-settings of 40% utilization and a placement density of 0.60, was stopped after 77
-minutes in the pin access of global routing. The second, on commit 86ed8c8 with the
-floorplan above, failed in clock tree synthesis. Sized for its 2,103 ports, the core
-is about 126 um on a side, and at the fast corner its clock tree reached the registers
-238 ps after the clock port, so the registers fed straight from the inputs, and the
-reset removal checks, failed hold by up to 231 ps against the 111 ps minimum input
-delay, at 3,191 endpoints. Hold repair reached the flow's buffer limit after 7,110
-buffers with -180 ps left. In a chip the registers that drive these inputs sit on the
-same clock tree, so the third attempt times the unit's inputs for hold from a copy of
-the clock that reaches them 200 ps late (``NHN_IO_HOLD_LATENCY`` in ``syn/config.mk``,
-applied by ``syn/constraints.sdc``), while setup is still timed from the ideal edge and
-the outputs keep their budgets. Hold repair then needed 12 buffers at 28 endpoints,
-global routing had no overflow, and setup and hold were met after global routing.
 Gate-level simulation
 ---------------------
 

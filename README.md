@@ -156,7 +156,7 @@ The other checks of a release have these results.
 |---|---|---|---|
 | SF bits per tracked line, netlist macros | `make synth` | 4884063 | 39.00 in both builds |
 | setup at 450 MHz before placement | `make synth` | 4884063 | both builds pass, large with +34.0 ps and small with +443.3 ps to spare |
-| layout of the pnr build, unit by unit | `make pnr` | 208a20a, 913ac3b, 86ed8c8, 4884063 | 8 of 10 units routed with no DRC violation and no negative slack at WC and BC, nhn_req_pipe and nhn_data_path not routed |
+| layout of the pnr build, unit by unit | `make pnr` | 208a20a, 913ac3b, 86ed8c8, a9a2459, 4884063 | 9 of 10 units routed with no DRC violation and no negative slack at WC and BC, nhn_req_pipe not routed |
 | netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 4884063 | pass |
 | lint of the large, small, formal and pnr builds | `make lint` | 4884063 | pass |
 | CI, three jobs | `.ci/run` | 4884063 | pass in 2,285 s under load, with 322 of 322 tests, 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
@@ -171,8 +171,8 @@ synth`, `make pnr` passes, and the known issues hold no data corruption or hang.
 unit is built, and both builds meet timing in `make synth` at commit 4884063, the
 shipped RTL. These are missing:
 
-- `make pnr` passes for eight units. nhn_req_pipe and nhn_data_path have no routed
-  layout (doc/results.rst, Layout).
+- `make pnr` passes for nine units. nhn_req_pipe has no routed layout (doc/results.rst,
+  Layout).
 - The known issues hold one wait that no bound is shown for: I/O requests of two
   reserved classes that may lose every freed tracker to granted agent resends, read
   from the logic and not seen in simulation.
@@ -214,8 +214,8 @@ items, one line each, with the figures.
   operations). When nothing at the ports shows the order, the reference model keeps both
   values possible until a transfer of the line shows it. The random I/O tests print the
   count as `RESULT io_writes`.
-- `make pnr` has no routed layout of nhn_req_pipe and nhn_data_path, so their
-  routing, router DRC and post-route timing are unknown. The units are laid out
+- `make pnr` has no routed layout of nhn_req_pipe, so its routing, router DRC and
+  post-route timing are unknown. The units are laid out
   one at a time, so a path between units is timed only against the port budgets.
 - At the fast corner (BC), OpenSTA reports that the timing arcs of the XOR and XNOR
   cells of the platform's FF library are not found in the SS library cells (STA-1111),
