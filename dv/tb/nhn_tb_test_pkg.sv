@@ -2440,6 +2440,27 @@ package nhn_tb_test_pkg;
       expect_no_report("atomic to a dirty line");
     endtask
 
+    // Each add of a round of one add per agent returns a distinct count of that round, the
+    // old value less the counter's start.
+    function void check_round_adds(nhn_tb_txn adds[$], int round, word_t start_value,
+                                   ref bit seen[word_t]);
+      word_t counted;
+      foreach (adds[k]) begin
+        counted = adds[k].old_value - start_value;
+        if (!adds[k].got_data || adds[k].err)
+          fail($sformatf("round %0d: agent %0d add ended without CompData or with err", round,
+                         adds[k].agent));
+        else if (counted < word_t'(round * NumAgents) || counted >= word_t'((round + 1) * NumAgents))
+          fail($sformatf("round %0d: agent %0d add returned %h, outside %h to %h", round,
+                         adds[k].agent, adds[k].old_value, start_value + word_t'(round * NumAgents),
+                         start_value + word_t'((round + 1) * NumAgents - 1)));
+        else if (seen.exists(adds[k].old_value))
+          fail($sformatf("round %0d: agent %0d add returned %h a second time", round,
+                         adds[k].agent, adds[k].old_value));
+        seen[adds[k].old_value] = 1;
+      end
+    endfunction
+
     // every agent adds to one counter at once, and the sum is read back
     task test_atomic_counter();
       nhn_tb_txn txns[$];
@@ -2449,7 +2470,6 @@ package nhn_tb_test_pkg;
       int unsigned total = rounds * NumAgents;
       line_data_t prior;
       word_t start_value;
-      word_t counted;
       bit seen[word_t];
       wait_init();
       mark_errors();
@@ -2460,20 +2480,7 @@ package nhn_tb_test_pkg;
       for (int round = 0; round < int'(rounds); round++) begin
         foreach (env.agents[a]) txns.push_back(env.agents[a].atomic(REQ_ATOMIC_ADD, line, 3'd7, 64'd1));
         foreach (txns[k]) wait_done(txns[k], 20000);
-        foreach (txns[k]) begin
-          counted = txns[k].old_value - start_value;
-          if (!txns[k].got_data || txns[k].err)
-            fail($sformatf("round %0d: agent %0d add ended without CompData or with err", round,
-                           txns[k].agent));
-          else if (counted < 64'(round * NumAgents) || counted >= 64'((round + 1) * NumAgents))
-            fail($sformatf("round %0d: agent %0d add returned %h, outside %h to %h", round,
-                           txns[k].agent, txns[k].old_value, start_value + 64'(round * NumAgents),
-                           start_value + 64'((round + 1) * NumAgents - 1)));
-          else if (seen.exists(txns[k].old_value))
-            fail($sformatf("round %0d: agent %0d add returned %h a second time", round,
-                           txns[k].agent, txns[k].old_value));
-          seen[txns[k].old_value] = 1;
-        end
+        check_round_adds(txns, round, start_value, seen);
         txns.delete();
       end
 

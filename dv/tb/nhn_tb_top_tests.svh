@@ -433,7 +433,6 @@
       int word = 5;
       int unsigned rounds = (NumAgents > 4) ? 1 : 3;
       word_t start_value = 64'hffff_ffff_ffff_fffa;
-      word_t counted;
       bit seen[word_t];
       nhn_tb_txn txn;
       wait_init();
@@ -491,19 +490,7 @@
         foreach (adds[k]) wait_done(adds[k], 20000);
         foreach (writes[k]) wait_done(writes[k], 20000);
 
-        // each add returns a distinct count of its round
-        foreach (adds[k]) begin
-          counted = adds[k].old_value - start_value;
-          if (!adds[k].got_data || adds[k].err)
-            fail($sformatf("round %0d: agent %0d add ended without CompData or with err", round, k));
-          else if (counted < word_t'(round * NumAgents) || counted >= word_t'((round + 1) * NumAgents))
-            fail($sformatf("round %0d: agent %0d add returned %h, outside the round", round, k,
-                           adds[k].old_value));
-          else if (seen.exists(adds[k].old_value))
-            fail($sformatf("round %0d: agent %0d add returned %h a second time", round, k,
-                           adds[k].old_value));
-          seen[adds[k].old_value] = 1;
-        end
+        check_round_adds(adds, round, start_value, seen);
       end
 
       // the sum as the home returns it and as memory holds it
