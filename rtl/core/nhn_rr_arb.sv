@@ -54,7 +54,7 @@ module nhn_rr_arb #(
     if (!rst_ni) begin
       mask_q <= '1;
     end else if (advance_i && valid_o) begin
-      mask_q <= mask_d | {Width{gnt_o[Width-1]}};
+      mask_q <= mask_d;
     end
   end
 
