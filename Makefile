@@ -34,10 +34,10 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 TEST_ENV = BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) VERILATOR="$(VERILATOR)" \
 	VERILATOR_SIM_FLAGS="$(TEST_SIM_FLAGS)" EXTRA_FILES="$(TEST_EXTRA_FILES)"
 
-.PHONY: help lint elab test regress coverage formal formal-deep formal-prove formal-bounds model mutants synth pnr gls-netlist gls gls-x clean
+.PHONY: help lint elab test regress coverage formal formal-deep formal-prove formal-one-active formal-bounds model mutants synth pnr gls-netlist gls gls-x clean
 
 help:
-	@echo "targets: lint elab test regress coverage formal formal-deep formal-prove formal-bounds model mutants synth pnr gls gls-x clean"
+	@echo "targets: lint elab test regress coverage formal formal-deep formal-prove formal-one-active formal-bounds model mutants synth pnr gls gls-x clean"
 
 # each build is linted and elaborated as its own job
 lint:
@@ -93,6 +93,11 @@ formal-deep:
 # k-induction of one_active and the invariants, outside CI
 formal-prove:
 	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) FORMAL_TASKS="prove" FORMAL_SIM=no scripts/formal.sh
+
+# one_active on the request pipeline and the trackers alone, outside CI
+formal-one-active:
+	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) FORMAL_SBY=formal/nhn_formal_pipe.sby \
+	  FORMAL_TASKS="one_active" FORMAL_SIM=no scripts/formal.sh
 
 # k-induction of each progress property alone, and the I/O cover events, outside CI
 FORMAL_BOUND_TASKS := bound_pass bound_visit bound_reentry bound_park bound_chain bound_exec \

@@ -1,5 +1,19 @@
 `include "nhn_assert.svh"
 
+// Yosys checks a clocked assertion on the values sampled at the clock edge, one step late, so the
+// proofs take the harness invariants as immediate assertions of the current step. Simulation
+// checks them as the concurrent assertions of NHN_INVARIANT.
+`ifdef FORMAL
+`define NHN_PIPE_INVARIANT(name, prop) \
+  always_comb begin \
+    if (rst_ni) begin \
+      name : assert (prop); \
+    end \
+  end
+`else
+`define NHN_PIPE_INVARIANT(name, prop) `NHN_INVARIANT(name, prop)
+`endif
+
 // The request pipeline, with its SF array and hazard check, and the trackers of the formal
 // build. Every other unit is replaced by free inputs, held only to the rules listed under
 // input rules below.
@@ -304,6 +318,9 @@ module nhn_formal_pipe_tb
       for (int t = 0; t < NumTrackers; t++) begin
         if (trk_busy[t] && (trk_line[t] == stage_line[s]) && !own[t]) begin
           stage_tails[s][t] = !has_succ[t] && !trk_refused[t];
+        end
+        if ((trk_busy[t] || u_trackers.free_pulse[t]) && (trk_line[t] == stage_line[s]) &&
+            !own[t]) begin
           stage_alone[s] = stage_alone[s] && ((trk_phase[t] == TRK_CHAIN) || trk_refused[t]);
         end
       end
@@ -326,14 +343,14 @@ module nhn_formal_pipe_tb
     assign reentry_ok = !(stage_valid[s] && (stage_kind[s] inside {PIPE_WAKE, PIPE_REPLAY})) ||
         stage_alone[s];
 
-    `NHN_INVARIANT(i_stage_phase, stage_phase_ok[s])
-    `NHN_INVARIANT(i_stage_line, line_ok)
-    `NHN_INVARIANT(i_walk_untracked, walk_ok)
-    `NHN_INVARIANT(i_stage_trackerless, !stage_valid[s] || stage_has_trk[s] ||
+    `NHN_PIPE_INVARIANT(i_stage_phase, stage_phase_ok[s])
+    `NHN_PIPE_INVARIANT(i_stage_line, line_ok)
+    `NHN_PIPE_INVARIANT(i_walk_untracked, walk_ok)
+    `NHN_PIPE_INVARIANT(i_stage_trackerless, !stage_valid[s] || stage_has_trk[s] ||
                    (stage_kind[s] == PIPE_WALK) || (stage_new[s] &&
                    (u_req_pipe.stage_req_q[s].opcode == REQ_EVICT)))
-    `NHN_INVARIANT(i_new_no_successor, fresh_ok)
-    `NHN_INVARIANT(i_reentry_alone, reentry_ok)
+    `NHN_PIPE_INVARIANT(i_new_no_successor, fresh_ok)
+    `NHN_PIPE_INVARIANT(i_reentry_alone, reentry_ok)
   end
 
   always_comb begin
@@ -346,11 +363,11 @@ module nhn_formal_pipe_tb
   end
 
   for (genvar t = 0; t < NumTrackers; t++) begin : g_trk_staged
-    `NHN_INVARIANT(i_pass_staged, (trk_phase[t] != TRK_PASS) || trk_staged[t])
+    `NHN_PIPE_INVARIANT(i_pass_staged, (trk_phase[t] != TRK_PASS) || trk_staged[t])
   end
 
   for (genvar s = 2; s <= Stages; s++) begin : g_stage_req
-    `NHN_INVARIANT(i_stage_req,
+    `NHN_PIPE_INVARIANT(i_stage_req,
                    !(stage_valid[s] && stage_has_trk[s] && (trk_phase[stage_trk[s]] == TRK_PASS)) ||
                    (u_req_pipe.stage_req_q[s] == trk_req[stage_trk[s]]))
   end
@@ -382,13 +399,19 @@ module nhn_formal_pipe_tb
     end
   end
 
-  `NHN_INVARIANT(i_chain_acyclic, chain_looped == '0)
-  `NHN_INVARIANT(i_refused_alone,
-                 (trk_busy & trk_refused & (has_succ | p2_chain | p3_chain | trk_evict)) == '0)
+  `NHN_PIPE_INVARIANT(i_chain_acyclic, chain_looped == '0)
+  trk_mask_t p4_pred;
 
-  // A pass reads the set as the posted writes left it, and an executing tracker pins its way. The
-  // victim of an eviction left the set when its way was taken, and a replay waits for a way
-  // because its line missed.
+  assign p4_pred = (stage_valid[4] && (u_req_pipe.p4_act_q.act == ACT_CHAIN)) ?
+      trk_mask_t'(1) << u_req_pipe.p4_act_q.pred : '0;
+
+  `NHN_PIPE_INVARIANT(i_refused_alone, ((trk_busy | u_trackers.free_pulse) & trk_refused &
+                                   (has_succ | p2_chain | p3_chain | p4_pred | trk_evict |
+                                    copy_valid)) == '0)
+
+  // A pass reads the set as the posted writes left it, and an executing or woken tracker pins its
+  // way, as does a freeing one for its successor. The victim of an eviction left the set when its
+  // way was taken, and a replay waits for a way because its line missed.
   trk_mask_t unlisted_held;
 
   always_comb begin
@@ -399,12 +422,13 @@ module nhn_formal_pipe_tb
         automatic sf_entry_t entry = word_entry(sf_q[w]);
         automatic logic held = (entry.state != SF_I) && (entry.tag == line_tag(trk_line[t]));
         automatic logic pinned = pin_valid[t] && (pin_way[t] == way_t'(w));
-        if (trk_busy[t] && (trk_phase[t] == TRK_EXEC) && !trk_evict[t] && !trk_refused[t] &&
+        if (((trk_busy[t] && (trk_phase[t] inside {TRK_EXEC, TRK_WAKE})) ||
+             (u_trackers.free_pulse[t] && has_succ[t])) && !trk_evict[t] && !trk_refused[t] &&
             held && !pinned) begin
           unpinned[t] = 1'b1;
         end
-        if (trk_busy[t] && (trk_evict[t] || (trk_phase[t] inside {TRK_PARK, TRK_REPLAY})) &&
-            held) begin
+        if (((trk_busy[t] && (trk_evict[t] || (trk_phase[t] inside {TRK_PARK, TRK_REPLAY}))) ||
+             (u_trackers.free_pulse[t] && trk_evict[t])) && held) begin
           unlisted_held[t] = 1'b1;
         end
       end
@@ -427,7 +451,7 @@ module nhn_formal_pipe_tb
     end
   end
 
-  `NHN_INVARIANT(i_pins_held, pin_missed == '0)
+  `NHN_PIPE_INVARIANT(i_pins_held, pin_missed == '0)
 
   // A chained tracker's hidden pin is its predecessor's while that one executes or frees. Behind
   // a predecessor that has still to pass, the copy is brought up to date by that pass.
@@ -442,7 +466,7 @@ module nhn_formal_pipe_tb
     end
   end
 
-  `NHN_INVARIANT(i_pin_copy, copy_stale == '0)
+  `NHN_PIPE_INVARIANT(i_pin_copy, copy_stale == '0)
 
   // a line has at most one valid entry
   logic sf_twice;
@@ -459,7 +483,75 @@ module nhn_formal_pipe_tb
     end
   end
 
-  `NHN_INVARIANT(i_sf_unique, !sf_twice)
+  `NHN_PIPE_INVARIANT(i_sf_unique, !sf_twice)
+
+  // P4 against the set as it stands before the write of P4
+  logic [3:0] p4_wrong;
+
+  always_comb begin
+    automatic pipe_act_t act4 = u_req_pipe.p4_act_q;
+    automatic logic walk4 = (stage_kind[4] == PIPE_WALK);
+    automatic logic write4 = u_req_pipe.p4_sf_write_q;
+    p4_wrong = '0;
+    if (stage_valid[4]) begin
+      if ((walk4 || (act4.act inside {ACT_CHAIN, ACT_REFUSE, ACT_BOUNCE, ACT_REPLAY})) &&
+          (act4.way_valid || act4.evict_valid)) begin
+        p4_wrong[0] = 1'b1;
+      end
+      if (walk4 ? !write4 : (write4 != act4.way_valid)) begin
+        p4_wrong[0] = 1'b1;
+      end
+      if (!(act4.act inside {ACT_EXECUTE, ACT_CHAIN, ACT_REPLAY, ACT_COMPLETE, ACT_BOUNCE,
+                             ACT_REFUSE}) || ((act4.act == ACT_BOUNCE) && act4.has_trk)) begin
+        p4_wrong[0] = 1'b1;
+      end
+      for (int w = 0; w < SfWays; w++) begin
+        automatic sf_entry_t next = word_entry(u_req_pipe.p4_words_q[w]);
+        automatic sf_entry_t now = word_entry(sf_q[w]);
+        if (write4 && walk4 && ((next.tag != now.tag) ||
+                                ((next.state != SF_I) && (now.state == SF_I)))) begin
+          p4_wrong[1] = 1'b1;
+        end
+        if (write4 && !walk4 && (way_t'(w) == act4.way) &&
+            (next.tag != line_tag(stage_line[4]))) begin
+          p4_wrong[2] = 1'b1;
+        end
+        if (write4 && !walk4 && (way_t'(w) != act4.way) && (next != now)) begin
+          p4_wrong[2] = 1'b1;
+        end
+      end
+      if (act4.evict_valid) begin
+        automatic sf_entry_t victim = word_entry(sf_q[act4.way]);
+        if ((victim.state == SF_I) || (make_line(victim.tag, set_t'(0)) != act4.evict_line) ||
+            trk_busy[act4.evict_trk]) begin
+          p4_wrong[3] = 1'b1;
+        end
+        for (int t = 0; t < NumTrackers; t++) begin
+          if (trk_way_valid[t] && (pin_way[t] == act4.way) && !stage_own[4][t]) begin
+            p4_wrong[3] = 1'b1;
+          end
+        end
+      end
+      if (act4.has_trk && !stage_has_trk[4] &&
+          (trk_busy[act4.trk] || (act4.act != ACT_CHAIN))) begin
+        p4_wrong[3] = 1'b1;
+      end
+      if (stage_has_trk[4] && !(act4.has_trk && (act4.trk == stage_trk[4]))) begin
+        p4_wrong[3] = 1'b1;
+      end
+      if (act4.evict_valid && (act4.evict_trk == act4.trk)) begin
+        p4_wrong[3] = 1'b1;
+      end
+      if ((act4.act == ACT_CHAIN) && act4.has_trk && ((act4.pred == act4.trk) ||
+          (trk_line[act4.pred] != stage_line[4]) || !(u_trackers.free_pulse[act4.pred] ||
+          (trk_busy[act4.pred] && !has_succ[act4.pred] && !trk_refused[act4.pred])) ||
+          ((stage_tails[4] & ~(trk_mask_t'(1) << act4.pred)) != '0))) begin
+        p4_wrong[3] = 1'b1;
+      end
+    end
+  end
+
+  `NHN_PIPE_INVARIANT(i_p4_set, p4_wrong == '0)
 
   sf_set_words_t sf_stored;
   logic          sf_buffered;
@@ -470,31 +562,33 @@ module nhn_formal_pipe_tb
 
   assign sf_buffered = (u_req_pipe.u_sf_array.g_bank[0].u_bank.count_q != '0);
 
-  `NHN_INVARIANT(i_sf_stored, !init_done ||
+  `NHN_PIPE_INVARIANT(i_sf_stored, !init_done ||
                  ((u_req_pipe.u_sf_array.g_bank[0].u_bank.count_q <= 1) &&
+                  (u_req_pipe.u_sf_array.g_bank[0].u_bank.buf_valid_q == (sf_buffered ?
+                   2'b1 << u_req_pipe.u_sf_array.g_bank[0].u_bank.head_q : 2'b0)) &&
                   (sf_buffered ? (u_req_pipe.u_sf_array.g_bank[0].u_bank.buf_words_q[
                    u_req_pipe.u_sf_array.g_bank[0].u_bank.head_q] == sf_q) :
                    (sf_stored == sf_q))))
-  `NHN_INVARIANT(i_read_p2, !stage_valid[2] || (u_req_pipe.p2_words == sf_q))
-  `NHN_INVARIANT(i_read_current, !stage_valid[3] || (u_req_pipe.p3_words_q == sf_q))
-  `NHN_INVARIANT(i_chain_line, chain_off_line == '0)
-  `NHN_INVARIANT(i_exec_pinned, unpinned == '0)
-  `NHN_INVARIANT(i_unlisted, unlisted_held == '0)
-  `NHN_INVARIANT(i_reentry_held, reent_held_ok)
-  `NHN_INVARIANT(i_reentry_offer, reent_offer_ok)
-  `NHN_INVARIANT(i_init_quiet, init_done || ((stage_valid == '0) && (trk_busy == '0)))
-  `NHN_INVARIANT(i_second_at_p2, stage_new[2] || !((u_req_pipe.u_hazard.p2_second_q != '0) ||
+  `NHN_PIPE_INVARIANT(i_read_p2, !stage_valid[2] || (u_req_pipe.p2_words == sf_q))
+  `NHN_PIPE_INVARIANT(i_read_current, !stage_valid[3] || (u_req_pipe.p3_words_q == sf_q))
+  `NHN_PIPE_INVARIANT(i_chain_line, chain_off_line == '0)
+  `NHN_PIPE_INVARIANT(i_exec_pinned, unpinned == '0)
+  `NHN_PIPE_INVARIANT(i_unlisted, unlisted_held == '0)
+  `NHN_PIPE_INVARIANT(i_reentry_held, reent_held_ok)
+  `NHN_PIPE_INVARIANT(i_reentry_offer, reent_offer_ok)
+  `NHN_PIPE_INVARIANT(i_init_quiet, init_done || ((stage_valid == '0) && (trk_busy == '0)))
+  `NHN_PIPE_INVARIANT(i_second_at_p2, stage_new[2] || !((u_req_pipe.u_hazard.p2_second_q != '0) ||
                                                       u_req_pipe.u_hazard.p2_evict_second_q))
-  `NHN_INVARIANT(i_second_at_p3, stage_new[3] || !u_req_pipe.u_hazard.p3_second_q)
-  `NHN_INVARIANT(i_chain_at_p2, stage_new[2] || (p2_chain == '0))
-  `NHN_INVARIANT(i_chain_at_p3, stage_new[3] || (p3_chain == '0))
-  `NHN_INVARIANT(i_chain_not_own,
+  `NHN_PIPE_INVARIANT(i_second_at_p3, stage_new[3] || !u_req_pipe.u_hazard.p3_second_q)
+  `NHN_PIPE_INVARIANT(i_chain_at_p2, stage_new[2] || (p2_chain == '0))
+  `NHN_PIPE_INVARIANT(i_chain_at_p3, stage_new[3] || (p3_chain == '0))
+  `NHN_PIPE_INVARIANT(i_chain_not_own,
                  ((p2_chain & stage_own[2]) == '0) && ((p3_chain & stage_own[3]) == '0))
-  `NHN_INVARIANT(i_chain_tail_p2, (p2_chain & trk_busy & has_succ) == '0)
-  `NHN_INVARIANT(i_chain_tail_p3, (p3_chain & trk_busy & has_succ) == '0)
-  `NHN_INVARIANT(i_tails_at_p2, !stage_new[2] || ((stage_tails[2] & ~p2_chain) == '0))
-  `NHN_INVARIANT(i_tails_at_p3, !stage_new[3] || ((stage_tails[3] & ~p3_chain) == '0))
-  `NHN_INVARIANT(i_tails_at_p4, !stage_new[4] || (stage_tails[4] == '0) || p4_chains)
+  `NHN_PIPE_INVARIANT(i_chain_tail_p2, (p2_chain & trk_busy & has_succ) == '0)
+  `NHN_PIPE_INVARIANT(i_chain_tail_p3, (p3_chain & trk_busy & has_succ) == '0)
+  `NHN_PIPE_INVARIANT(i_tails_at_p2, !stage_new[2] || ((stage_tails[2] & ~p2_chain) == '0))
+  `NHN_PIPE_INVARIANT(i_tails_at_p3, !stage_new[3] || ((stage_tails[3] & ~p3_chain) == '0))
+  `NHN_PIPE_INVARIANT(i_tails_at_p4, !stage_new[4] || (stage_tails[4] == '0) || p4_chains)
 
   // property
   logic one_active;
@@ -511,6 +605,32 @@ module nhn_formal_pipe_tb
     end
   end
 
+  // cases the proof must reach under the input rules
+  logic chain_on_head;
+  logic evict_beside;
+  logic refused_beside;
+  logic woken_pass;
+
+  always_comb begin
+    chain_on_head  = 1'b0;
+    evict_beside   = 1'b0;
+    refused_beside = 1'b0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      for (int other = 0; other < NumTrackers; other++) begin
+        if ((other != t) && trk_busy[t] && trk_busy[other] && (trk_phase[t] == TRK_EXEC)) begin
+          chain_on_head = chain_on_head || ((trk_phase[other] == TRK_CHAIN) &&
+                                            (u_trackers.pred[other] == trk_t'(t)) &&
+                                            !trk_evict[t]);
+          evict_beside = evict_beside || (trk_evict[t] && (trk_phase[other] == TRK_EXEC) &&
+                                          !trk_evict[other]);
+          refused_beside = refused_beside || (trk_refused[t] && (trk_line[t] == trk_line[other]));
+        end
+      end
+    end
+  end
+
+  assign woken_pass = stage_valid[4] && (stage_kind[4] == PIPE_WAKE);
+
 `ifdef FORMAL
   logic past_valid_q = 1'b0;
 
@@ -525,6 +645,10 @@ module nhn_formal_pipe_tb
       assume (!(new_valid_i && new_ready && !new_needs_trk_i && (new_req_i.opcode != REQ_EVICT)));
       assume (32'(walk_set_i) < SfSets);
       f_one_active : assert (one_active);
+      f_chain_on_head : cover (chain_on_head);
+      f_evict_beside : cover (evict_beside);
+      f_refused_beside : cover (refused_beside);
+      f_woken_pass : cover (woken_pass);
     end
   end
 `else

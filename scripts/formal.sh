@@ -7,6 +7,7 @@ VERILATOR=${VERILATOR:-verilator}
 SBY=${SBY:-sby}
 SEEDS=${FORMAL_SEEDS:-"1 2"}
 TASKS=${FORMAL_TASKS:-bmc}
+SBY_FILE=${FORMAL_SBY:-formal/nhn_formal.sby}
 RUN_SIM=${FORMAL_SIM:-yes}
 out=$BUILD_DIR/formal
 mkdir -p "$out"
@@ -65,7 +66,7 @@ for task in $TASKS; do
     wait -n
     running=$((running - 1))
   fi
-  "$SBY" -f -d "$out/$task" formal/nhn_formal.sby "$task" >"$out/$task.log" 2>&1 &
+  "$SBY" -f -d "$out/$task" "$SBY_FILE" "$task" >"$out/$task.log" 2>&1 &
   running=$((running + 1))
 done
 
