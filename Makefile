@@ -97,7 +97,7 @@ formal-prove:
 # one_active on the request pipeline and the trackers alone, outside CI
 formal-one-active:
 	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) FORMAL_SBY=formal/nhn_formal_pipe.sby \
-	  FORMAL_TASKS="one_active" FORMAL_SIM=no scripts/formal.sh
+	  FORMAL_TASKS="one_active rule_offer rule_walk" FORMAL_SIM=no scripts/formal.sh
 
 # k-induction of each progress property alone, and the I/O cover events, outside CI
 FORMAL_BOUND_TASKS := bound_pass bound_visit bound_reentry bound_park bound_chain bound_exec \

@@ -10,7 +10,7 @@ one_active: mode prove
 one_active: depth 2
 one_active_pdr: mode prove
 one_active_cover: mode cover
-one_active_cover: depth 16
+one_active_cover: depth 22
 rule_offer: mode prove
 rule_offer: depth 2
 rule_walk: mode prove
