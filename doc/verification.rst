@@ -26,6 +26,11 @@ smtbmc with yices.
    * - ``make formal-prove``
      - ``prove``
      - k-induction of ``one_active`` and the invariants.
+   * - ``make formal-one-active``
+     - ``one_active``, ``rule_offer``, ``rule_walk``
+     - k-induction of ``one_active`` on the request pipeline and the trackers alone
+       (``formal/nhn_formal_pipe.sby``), and of the two input rules it assumes, each on
+       the unit that drives the input.
    * - ``make formal-bounds``
      - ``bound_*``, ``cover_io``
      - k-induction of each progress property alone, and the I/O cover events.
@@ -859,7 +864,10 @@ failing assertion, so each row names the first check to fail.
 Unbounded proofs
 ----------------
 
-No unbounded proof of the six properties has closed. The first attempt ran ``abc pdr``
+No unbounded proof of the six properties has closed on the whole-block harness.
+``one_active`` is proved unbounded on a harness of the request pipeline and the trackers
+alone, for every tracker that was not refused (see One active tracker per line on the
+pipeline). The first attempt ran ``abc pdr``
 on all six properties for 26 minutes, through ten passes up to frame 13, without a
 result, and k-induction of ``one_active`` and ``included`` with k = 6 and no
 invariants failed its induction step from a state in which a line reaches an agent
@@ -1125,7 +1133,176 @@ well, so the deeper induction does not remove this state. Inclusion was not atte
 again. ``i_owners_one`` ties the agents' MOESI states to each other, but nothing yet
 ties them to the SF entries and the snoops in flight, which inclusion needs. The fourth
 attempt took about 80 minutes of wall-clock time in 18 runs, so neither ``one_active``
-nor ``included`` is proved unbounded, and the prove task is not part of CI.
+nor ``included`` is proved unbounded on this harness, and the prove task is not part of
+CI.
+
+One active tracker per line on the pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Whether two trackers of a line can execute at once is settled by the hazard check, the
+chaining and the life of a tracker, not by the agents. ``make formal-one-active`` therefore
+proves it on a harness, ``formal/nhn_formal_pipe_tb.sv``, that holds ``nhn_req_pipe``
+(with its SF array, hazard check, decision and sweep) and ``nhn_trackers`` of the formal
+build, connected as in ``nhn_top``. Every other input of the two units is a free input of
+the harness: the ingress offer, the sweep passes and the connected mask of the control
+unit, the CompAck lanes and held CompAcks of RSP_IN, the Evict Comps sent by RSP_OUT, the
+snoop completions, the data buffer grants, the events of the data path, the atomic unit and
+the memory port, and every ready. The inputs may do anything their units can do and much
+that they cannot, such as a snoop completion for a tracker that sent no snoop, so the
+result holds for any behaviour of those units within the input rules below.
+
+The free offer includes a second request of one agent to a line. The hazard check refuses
+it, and its tracker executes only to send the error Comp, on the line of the agent's open
+request, so ``one_active`` as stated does not hold on this harness. It proves instead that
+no two trackers in ``TRK_EXEC`` that were not refused hold the same line. ``one_active``
+follows from this and ``i_no_refusal`` (legal agents never cause a refusal), which the
+whole-block harness proves to 18 cycles in ``make formal`` and checks in its Verilator
+runs, so that part of ``one_active`` is bounded only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Input rule
+     - Asserted by
+     - Proof
+   * - Reset in the first cycle only.
+     - the harness
+     - none needed
+   * - An offer that enters without a tracker is an Evict.
+     - ``nhn_req_pipe`` (``a_pipe_trackerless_op``, simulation)
+     - proved unbounded on ``nhn_ingress_slots`` alone with every input free
+       (``rule_offer``, ``i_offer_trackerless_evict`` in
+       ``formal/nhn_formal_offer_rule.sv``)
+   * - A sweep pass names an existing set.
+     - ``nhn_connect`` (``a_connect_set_range``)
+     - proved unbounded on ``nhn_connect`` alone (``rule_walk``), and to 18 cycles in
+       ``make formal``
+
+The task proves 123 assertions together: the property, the invariants of
+``nhn_req_pipe``, ``nhn_pipe_hazard``, ``nhn_sf_array``, ``nhn_sf_bank`` and
+``nhn_trackers``, the phase invariants of ``nhn_tracker_entry`` and the re-entry
+``i_issue_held``, and the pipeline invariants of the whole-block harness restated for this
+harness. The work-flag invariants of ``nhn_tracker_entry`` (``i_*_work``, ``i_*_steps``,
+``i_dbid_first``), ``i_hazard_pend_order`` and ``i_issue_held`` of the other issue units
+are left out, because they hold only for the real snoop unit, data path, memory port and
+RSP_OUT, and none of them bears on the phase of a tracker. In the restated invariants a
+refused tracker is no tail and needs no pin, a re-entering pass may share its line with a
+refused tracker, a refusal counts as a chain at P4, and sweep passes read the set as the
+posted writes left it like every other pass. The invariants below are new.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Statement
+   * - ``i_chain_acyclic``
+     - Every chain of trackers in ``TRK_CHAIN`` ends in a tracker that is not chained. The
+       pair check of ``nhn_trackers`` misses a loop of three.
+   * - ``i_refused_alone``
+     - A refused tracker, busy or in its free cycle, has no successor, is in no chain mask
+       and no chain decision at P4, is no eviction and holds no pin.
+   * - ``i_second_at_p2``, ``i_second_at_p3``
+     - The refusal flags of the hazard check are set only for a new pass in their stage.
+   * - ``i_pins_held``
+     - The pinned ways held for P2 and P3 cover every other live tracker.
+   * - ``i_pin_copy``
+     - A chained tracker's hidden pin is its predecessor's while the predecessor executes
+       or frees.
+   * - ``i_exec_pinned``
+     - As in the whole-block harness, and also for a woken tracker and a freeing tracker
+       with a successor.
+   * - ``i_unlisted``
+     - The line of a live or freeing eviction tracker, and of a parked or replaying
+       tracker, has no valid SF entry.
+   * - ``i_sf_unique``
+     - A line has at most one valid SF entry.
+   * - ``i_p4_set``
+     - The decision in P4 agrees with the set it will write: a quiet pass or a sweep takes
+       no way, the written way holds the pass's tag and the other ways are unchanged, a
+       sweep only clears entries, a victim is valid, unpinned and the eviction's line, the
+       eviction tracker is idle and not the pass's own, a tracker is taken at P3 only for a
+       chain, and a chain's predecessor is the only tail of the line.
+   * - ``i_sf_stored``
+     - As in the whole-block harness, and the valid bits of the write buffer agree with
+       its count.
+
+Yosys checks a clocked assertion on the values sampled at the clock edge, so it judges the
+state of the step before. An invariant written with ``NHN_INVARIANT`` and assumed in a
+k-induction therefore constrains one state fewer than k. The harness invariants are
+written as immediate assertions under ``FORMAL`` (``NHN_PIPE_INVARIANT`` in the harness),
+and the RTL invariants keep their clocked form.
+
+The invariants were found from the induction counterexamples of about 30 runs, each
+answered by the invariant that its start state broke: a chain loop of three trackers, two
+eviction trackers of one line, two SF entries of one line, a sweep that read another set
+than the posted writes left, chains and pins on refused trackers, refusal flags on a
+re-entering pass, a parked or woken tracker whose line was in the SF without a pin, a hidden
+pin that disagreed with the predecessor's, and decisions at P4 with an undefined outcome,
+an eviction of the pass's own tracker or a chain on a tracker that was not the tail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 22 20
+
+   * - Task
+     - Engine
+     - Result
+     - Time
+   * - ``one_active``
+     - smtbmc with bitwuzla, k = 2
+     - pass, base case and induction step
+     - 52 s
+   * - ``rule_offer``
+     - smtbmc with yices, k = 2
+     - pass
+     - 2 s
+   * - ``rule_walk``
+     - smtbmc with yices, k = 2
+     - pass
+     - under 1 s
+   * - ``one_active`` with smtbmc and yices, k = 2 to 4
+     - smtbmc with yices
+     - no answer, stopped
+     - 10 to 15 min in the last induction step
+   * - ``one_active_pdr``, the property alone
+     - abc pdr
+     - PDR_RESULT
+     - PDR_TIME
+   * - ``one_active_cover``, the cases the input rules must leave open
+     - smtbmc with bitwuzla, 22 steps
+     - COVER_RESULT
+     - COVER_TIME
+
+``make formal-one-active`` passed on commit 445d02f in 57 s with ``JOBS=1`` under a load
+average of 23. The yices and PDR rows were run with sby on the task file, the yices rows
+before the last invariants were added. The ``one_active_pdr`` and ``one_active_cover``
+tasks are not part of the target.
+
+Each fault below was applied to a copy of the tree. The induction step of ``one_active``
+fails on each, and a bounded proof from reset of ``f_one_active`` alone, with the same
+harness and input rules and smtbmc with bitwuzla, finds the property broken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Fault
+     - ``one_active``
+     - Bounded proof from reset
+   * - The hazard check never chains (``p2_chain_q`` held at 0 in ``nhn_pipe_hazard``).
+     - fails on ``i_tails_at_p2``, 26 s
+     - ``f_one_active`` fails at step 12, 3 min 10 s
+   * - The victim choice ignores the pins (``pinned_i`` of ``nhn_sf_decide`` tied to 0 in
+       ``nhn_req_pipe``).
+     - fails on ``i_p4_set``, 33 s
+     - ``f_one_active`` fails at step 17, 10 min 32 s
+
+Inclusion was not attempted on a decomposed harness. It concerns the agents' copies, so
+its harness must keep the SF, the trackers, the snoop unit and the agent models, and it
+needs invariants that tie each agent's MOESI state to the SF entry, to the executing
+tracker of the line and to the snoops and data in flight, which neither harness has yet.
 
 Coverage
 --------

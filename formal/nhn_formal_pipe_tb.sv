@@ -1,8 +1,8 @@
 `include "nhn_assert.svh"
 
 // Yosys checks a clocked assertion on the values sampled at the clock edge, one step late, so the
-// proofs take the harness invariants as immediate assertions of the current step. Simulation
-// checks them as the concurrent assertions of NHN_INVARIANT.
+// proofs take the harness invariants as immediate assertions of the current step. Other tools
+// read them as the concurrent assertions of NHN_INVARIANT.
 `ifdef FORMAL
 `define NHN_PIPE_INVARIANT(name, prop) \
   always_comb begin \
@@ -26,10 +26,10 @@ module nhn_formal_pipe_tb
     input logic rst_ni,
 
     // ingress
-    input logic                  new_valid_i,
-    input req_t                  new_req_i,
-    input logic [ReqSlotW-1:0]   new_slot_i,
-    input logic                  new_needs_trk_i,
+    input logic                new_valid_i,
+    input req_t                new_req_i,
+    input logic [ReqSlotW-1:0] new_slot_i,
+    input logic                new_needs_trk_i,
 
     // control
     input agent_mask_t connected_i,
@@ -71,29 +71,29 @@ module nhn_formal_pipe_tb
 );
 
   // pipeline
-  logic                           init_done;
-  logic                           new_ready;
-  logic                           reent_valid_o;
-  trk_t                           reent_trk;
-  pipe_kind_e                     reent_kind;
-  req_t                           reent_req;
-  logic                           reent_ready;
-  trk_mask_t                      trk_busy_view;
-  trk_mask_t                      trk_evict_view;
-  logic                           alloc_valid;
-  trk_t                           alloc_trk;
-  req_t                           alloc_req;
-  line_t      [NumTrackers-1:0]   trk_line_view;
-  trk_mask_t                      trk_way_valid;
-  way_t       [NumTrackers-1:0]   trk_way;
-  trk_mask_t                      trk_has_succ;
-  trk_mask_t                      trk_free;
-  trk_mask_t                      trk_open;
-  trk_mask_t                      trk_ack_wait;
-  trk_route_t [NumTrackers-1:0]   trk_route;
-  src_t       [NumTrackers-1:0]   trk_src;
-  logic                           act_valid;
-  pipe_act_t                      act;
+  logic                         init_done;
+  logic                         new_ready;
+  logic                         reent_offer_valid;
+  trk_t                         reent_trk;
+  pipe_kind_e                   reent_kind;
+  req_t                         reent_req;
+  logic                         reent_ready;
+  trk_mask_t                    trk_busy_view;
+  trk_mask_t                    trk_evict_view;
+  logic                         alloc_valid;
+  trk_t                         alloc_trk;
+  req_t                         alloc_req;
+  line_t      [NumTrackers-1:0] trk_line_view;
+  trk_mask_t                    trk_way_valid;
+  way_t       [NumTrackers-1:0] trk_way;
+  trk_mask_t                    trk_has_succ;
+  trk_mask_t                    trk_free;
+  trk_mask_t                    trk_open;
+  trk_mask_t                    trk_ack_wait;
+  trk_route_t [NumTrackers-1:0] trk_route;
+  src_t       [NumTrackers-1:0] trk_src;
+  logic                         act_valid;
+  pipe_act_t                    act;
 
   for (genvar t = 0; t < NumTrackers; t++) begin : g_trk_src
     assign trk_src[t] = trk_route[t].src;
@@ -114,7 +114,7 @@ module nhn_formal_pipe_tb
       .new_slot_i        (new_slot_i),
       .new_needs_trk_i   (new_needs_trk_i),
       .new_ready_o       (new_ready),
-      .reent_valid_i     (reent_valid_o),
+      .reent_valid_i     (reent_offer_valid),
       .reent_trk_i       (reent_trk),
       .reent_kind_i      (reent_kind),
       .reent_req_i       (reent_req),
@@ -181,7 +181,7 @@ module nhn_formal_pipe_tb
       .evict_count_o     (),
       .drain_count_o     (),
       .late_take_o       (),
-      .reent_valid_o     (reent_valid_o),
+      .reent_valid_o     (reent_offer_valid),
       .reent_trk_o       (reent_trk),
       .reent_kind_o      (reent_kind),
       .reent_req_o       (reent_req),
@@ -346,7 +346,8 @@ module nhn_formal_pipe_tb
     `NHN_PIPE_INVARIANT(i_stage_phase, stage_phase_ok[s])
     `NHN_PIPE_INVARIANT(i_stage_line, line_ok)
     `NHN_PIPE_INVARIANT(i_walk_untracked, walk_ok)
-    `NHN_PIPE_INVARIANT(i_stage_trackerless, !stage_valid[s] || stage_has_trk[s] ||
+    `NHN_PIPE_INVARIANT(i_stage_trackerless,
+                        !stage_valid[s] || stage_has_trk[s] ||
                    (stage_kind[s] == PIPE_WALK) || (stage_new[s] &&
                    (u_req_pipe.stage_req_q[s].opcode == REQ_EVICT)))
     `NHN_PIPE_INVARIANT(i_new_no_successor, fresh_ok)
@@ -368,7 +369,7 @@ module nhn_formal_pipe_tb
 
   for (genvar s = 2; s <= Stages; s++) begin : g_stage_req
     `NHN_PIPE_INVARIANT(i_stage_req,
-                   !(stage_valid[s] && stage_has_trk[s] && (trk_phase[stage_trk[s]] == TRK_PASS)) ||
+                        !(stage_valid[s] && stage_has_trk[s] && (trk_phase[stage_trk[s]] == TRK_PASS)) ||
                    (u_req_pipe.stage_req_q[s] == trk_req[stage_trk[s]]))
   end
 
@@ -405,9 +406,9 @@ module nhn_formal_pipe_tb
   assign p4_pred = (stage_valid[4] && (u_req_pipe.p4_act_q.act == ACT_CHAIN)) ?
       trk_mask_t'(1) << u_req_pipe.p4_act_q.pred : '0;
 
-  `NHN_PIPE_INVARIANT(i_refused_alone, ((trk_busy | u_trackers.free_pulse) & trk_refused &
-                                   (has_succ | p2_chain | p3_chain | p4_pred | trk_evict |
-                                    copy_valid)) == '0)
+  `NHN_PIPE_INVARIANT(
+      i_refused_alone,
+      ((trk_busy | u_trackers.free_pulse) & trk_refused & (has_succ | p2_chain | p3_chain | p4_pred | trk_evict | copy_valid)) == '0)
 
   // A pass reads the set as the posted writes left it, and an executing or woken tracker pins its
   // way, as does a freeing one for its successor. The victim of an eviction left the set when its
@@ -475,8 +476,15 @@ module nhn_formal_pipe_tb
     sf_twice = 1'b0;
     for (int w = 0; w < SfWays; w++) begin
       for (int other = w + 1; other < SfWays; other++) begin
-        if ((word_entry(sf_q[w]).state != SF_I) && (word_entry(sf_q[other]).state != SF_I) &&
-            (word_entry(sf_q[w]).tag == word_entry(sf_q[other]).tag)) begin
+        if ((word_entry(
+                sf_q[w]
+            ).state != SF_I) && (word_entry(
+                sf_q[other]
+            ).state != SF_I) && (word_entry(
+                sf_q[w]
+            ).tag == word_entry(
+                sf_q[other]
+            ).tag)) begin
           sf_twice = 1'b1;
         end
       end
@@ -512,8 +520,9 @@ module nhn_formal_pipe_tb
                                 ((next.state != SF_I) && (now.state == SF_I)))) begin
           p4_wrong[1] = 1'b1;
         end
-        if (write4 && !walk4 && (way_t'(w) == act4.way) &&
-            (next.tag != line_tag(stage_line[4]))) begin
+        if (write4 && !walk4 && (way_t'(w) == act4.way) && (next.tag != line_tag(
+                stage_line[4]
+            ))) begin
           p4_wrong[2] = 1'b1;
         end
         if (write4 && !walk4 && (way_t'(w) != act4.way) && (next != now)) begin
@@ -522,8 +531,9 @@ module nhn_formal_pipe_tb
       end
       if (act4.evict_valid) begin
         automatic sf_entry_t victim = word_entry(sf_q[act4.way]);
-        if ((victim.state == SF_I) || (make_line(victim.tag, set_t'(0)) != act4.evict_line) ||
-            trk_busy[act4.evict_trk]) begin
+        if ((victim.state == SF_I) || (make_line(
+                victim.tag, set_t'(0)
+            ) != act4.evict_line) || trk_busy[act4.evict_trk]) begin
           p4_wrong[3] = 1'b1;
         end
         for (int t = 0; t < NumTrackers; t++) begin
@@ -562,13 +572,9 @@ module nhn_formal_pipe_tb
 
   assign sf_buffered = (u_req_pipe.u_sf_array.g_bank[0].u_bank.count_q != '0);
 
-  `NHN_PIPE_INVARIANT(i_sf_stored, !init_done ||
-                 ((u_req_pipe.u_sf_array.g_bank[0].u_bank.count_q <= 1) &&
-                  (u_req_pipe.u_sf_array.g_bank[0].u_bank.buf_valid_q == (sf_buffered ?
-                   2'b1 << u_req_pipe.u_sf_array.g_bank[0].u_bank.head_q : 2'b0)) &&
-                  (sf_buffered ? (u_req_pipe.u_sf_array.g_bank[0].u_bank.buf_words_q[
-                   u_req_pipe.u_sf_array.g_bank[0].u_bank.head_q] == sf_q) :
-                   (sf_stored == sf_q))))
+  `NHN_PIPE_INVARIANT(
+      i_sf_stored,
+      !init_done || ((u_req_pipe.u_sf_array.g_bank[0].u_bank.count_q <= 1) && (u_req_pipe.u_sf_array.g_bank[0].u_bank.buf_valid_q == (sf_buffered ? 2'b1 << u_req_pipe.u_sf_array.g_bank[0].u_bank.head_q : 2'b0)) && (sf_buffered ? (u_req_pipe.u_sf_array.g_bank[0].u_bank.buf_words_q[u_req_pipe.u_sf_array.g_bank[0].u_bank.head_q] == sf_q) : (sf_stored == sf_q))))
   `NHN_PIPE_INVARIANT(i_read_p2, !stage_valid[2] || (u_req_pipe.p2_words == sf_q))
   `NHN_PIPE_INVARIANT(i_read_current, !stage_valid[3] || (u_req_pipe.p3_words_q == sf_q))
   `NHN_PIPE_INVARIANT(i_chain_line, chain_off_line == '0)
@@ -577,13 +583,14 @@ module nhn_formal_pipe_tb
   `NHN_PIPE_INVARIANT(i_reentry_held, reent_held_ok)
   `NHN_PIPE_INVARIANT(i_reentry_offer, reent_offer_ok)
   `NHN_PIPE_INVARIANT(i_init_quiet, init_done || ((stage_valid == '0) && (trk_busy == '0)))
-  `NHN_PIPE_INVARIANT(i_second_at_p2, stage_new[2] || !((u_req_pipe.u_hazard.p2_second_q != '0) ||
-                                                      u_req_pipe.u_hazard.p2_evict_second_q))
+  `NHN_PIPE_INVARIANT(
+      i_second_at_p2,
+      stage_new[2] || !((u_req_pipe.u_hazard.p2_second_q != '0) || u_req_pipe.u_hazard.p2_evict_second_q))
   `NHN_PIPE_INVARIANT(i_second_at_p3, stage_new[3] || !u_req_pipe.u_hazard.p3_second_q)
   `NHN_PIPE_INVARIANT(i_chain_at_p2, stage_new[2] || (p2_chain == '0))
   `NHN_PIPE_INVARIANT(i_chain_at_p3, stage_new[3] || (p3_chain == '0))
   `NHN_PIPE_INVARIANT(i_chain_not_own,
-                 ((p2_chain & stage_own[2]) == '0) && ((p3_chain & stage_own[3]) == '0))
+                      ((p2_chain & stage_own[2]) == '0) && ((p3_chain & stage_own[3]) == '0))
   `NHN_PIPE_INVARIANT(i_chain_tail_p2, (p2_chain & trk_busy & has_succ) == '0)
   `NHN_PIPE_INVARIANT(i_chain_tail_p3, (p3_chain & trk_busy & has_succ) == '0)
   `NHN_PIPE_INVARIANT(i_tails_at_p2, !stage_new[2] || ((stage_tails[2] & ~p2_chain) == '0))

@@ -102,6 +102,7 @@ All units of the requirements are built.
 | `make formal` | SymbiYosys bounded proof of the properties, progress properties and invariants to 18 cycles on the formal build with the I/O master sending, and the same checks as concurrent assertions in a random Verilator run of the proof harness |
 | `make formal-deep` | the cover tasks of the proof harness and the proof of the properties to 32 cycles with bitwuzla, which take too long for CI (not part of CI) |
 | `make formal-prove` | k-induction of one active tracker per line with the invariants; it fails its induction step (not part of CI) |
+| `make formal-one-active` | k-induction of one active tracker per line on the request pipeline and the trackers alone, and of the two input rules it assumes on the units that drive them (not part of CI) |
 | `make formal-bounds` | k-induction of each progress property of the completion and grant bounds alone, and the cover events of the I/O master (not part of CI) |
 | `make mutants` | the mutation table in dv/mutants.tsv; each mutant is applied to a copy, built in the bench of its catching test with the flags of `make test` under ccache, and run against that test; the catching tests must have passed in a `make test` of the current source |
 | `make model` | the rumur protocol and pipeline models (not part of CI) |
@@ -163,6 +164,7 @@ The other checks of a release have these results.
 | random tests, 20 seeds | `make regress` | be8ea88 | 640 of 640 runs (the list then had 32 random tests, and now has 34) |
 | bounded proof to 18 cycles and proof harness in Verilator | `make formal` | 4884063 | pass |
 | k-induction of one active tracker per line | `make formal-prove` | 753c0aa | fails its induction step on `i_buffer_steps` |
+| k-induction of one active tracker per line on the pipeline and trackers | `make formal-one-active` | 445d02f | pass in 57 s, for trackers that were not refused |
 
 ## Release status
 
@@ -200,11 +202,14 @@ items, one line each, with the figures.
 - The I/O port's line slots bound its bandwidth against the 120-cycle memory to about
   0.05 lines per cycle in the large build and 0.022 in the small build, well under the
   0.25 lines per cycle of its data bus.
-- No unbounded proof of inclusion or one active tracker per line has closed.
-  `make formal-prove` fails its induction step first on `i_buffer_steps`, an invariant
-  of nhn_tracker_entry, and on `i_req_named` when every other property is assumed.
-  Inclusion has no induction invariants yet, and only the pass bound among the progress
-  properties is proved by k-induction (doc/verification.rst, Unbounded proofs).
+- One active tracker per line is proved unbounded only on a harness of the request
+  pipeline and the trackers (`make formal-one-active`), and there only for trackers
+  that were not refused. That legal agents cause no refusal is proved to 18 cycles.
+  On the whole-block harness `make formal-prove` fails its induction step first on
+  `i_buffer_steps`, an invariant of nhn_tracker_entry, and on `i_req_named` when every
+  other property is assumed. Inclusion is not proved unbounded and has no induction
+  invariants yet, and only the pass bound among the progress properties is proved by
+  k-induction (doc/verification.rst, Unbounded proofs).
 - The proof harness leaves the APB port idle, and its I/O master runs only in the
   `bmc` and `cover_io` tasks and the Verilator runs, where no I/O burst completes within
   the 18 cycles of the `bmc` task. A fault planted on a copy that makes an IoWriteFull
