@@ -1268,17 +1268,21 @@ an eviction of the pass's own tracker or a chain on a tracker that was not the t
      - 10 to 15 min in the last induction step
    * - ``one_active_pdr``, the property alone
      - abc pdr
-     - PDR_RESULT
-     - PDR_TIME
+     - no result, 13 passes each timed out on the property in frame 6, stopped
+     - 29 min
    * - ``one_active_cover``, the cases the input rules must leave open
      - smtbmc with bitwuzla, 22 steps
-     - COVER_RESULT
-     - COVER_TIME
+     - pass, a chain behind an executing tracker and a refused tracker beside the
+       executing one at step 12, a woken pass at P4 and an eviction tracker beside an
+       executing request at step 17
+     - 14 min 6 s to the last event, 25 min 22 s with the traces written
 
 ``make formal-one-active`` passed on commit 445d02f in 57 s with ``JOBS=1`` under a load
-average of 23. The yices and PDR rows were run with sby on the task file, the yices rows
-before the last invariants were added. The ``one_active_pdr`` and ``one_active_cover``
-tasks are not part of the target.
+average of 23. The other rows were run with sby on the task file, the yices rows before the
+last invariants were added and the PDR and cover rows on commit 445d02f beside each other.
+The ``one_active_pdr`` and ``one_active_cover`` tasks are not part of the target. The PDR
+model has 1,444 latches, most of them the 38-bit lines of the trackers, the stages and
+the SF tags.
 
 Each fault below was applied to a copy of the tree. The induction step of ``one_active``
 fails on each, and a bounded proof from reset of ``f_one_active`` alone, with the same
