@@ -1253,15 +1253,15 @@ an eviction of the pass's own tracker or a chain on a tracker that was not the t
    * - ``one_active``
      - smtbmc with bitwuzla, k = 2
      - pass, base case and induction step
-     - 52 s
+     - 45 s
    * - ``rule_offer``
      - smtbmc with yices, k = 2
      - pass
-     - 2 s
+     - 3 s
    * - ``rule_walk``
      - smtbmc with yices, k = 2
      - pass
-     - under 1 s
+     - 1 s
    * - ``one_active`` with smtbmc and yices, k = 2 to 4
      - smtbmc with yices
      - no answer, stopped
@@ -1277,8 +1277,8 @@ an eviction of the pass's own tracker or a chain on a tracker that was not the t
        executing request at step 17
      - 14 min 6 s to the last event, 25 min 22 s with the traces written
 
-``make formal-one-active`` passed on commit 445d02f in 57 s with ``JOBS=1`` under a load
-average of 23. The other rows were run with sby on the task file, the yices rows before the
+``make formal-one-active`` passed on commit e307b74 in 46 s with ``JOBS=2`` under a load
+average of 31, and on commit 445d02f in 57 s with ``JOBS=1``. The other rows were run with sby on the task file, the yices rows before the
 last invariants were added and the PDR and cover rows on commit 445d02f beside each other.
 The ``one_active_pdr`` and ``one_active_cover`` tasks are not part of the target. The PDR
 model has 1,444 latches, most of them the 38-bit lines of the trackers, the stages and

@@ -164,7 +164,7 @@ The other checks of a release have these results.
 | random tests, 20 seeds | `make regress` | be8ea88 | 640 of 640 runs (the list then had 32 random tests, and now has 34) |
 | bounded proof to 18 cycles and proof harness in Verilator | `make formal` | 4884063 | pass |
 | k-induction of one active tracker per line | `make formal-prove` | 753c0aa | fails its induction step on `i_buffer_steps` |
-| k-induction of one active tracker per line on the pipeline and trackers | `make formal-one-active` | 445d02f | pass in 57 s, for trackers that were not refused |
+| k-induction of one active tracker per line on the pipeline and trackers | `make formal-one-active` | e307b74 | pass in 46 s, for trackers that were not refused |
 
 ## Release status
 
