@@ -110,6 +110,9 @@ mutants:
 
 SYNTH_BUILDS ?= large small
 SYNTH_WORK := $(abspath $(BUILD_DIR))/synth
+# a unit synthesized alone (NHN_UNIT) gets the flow's design name nhn_<build>_<unit>
+SYNTH_UNIT := $(or $(NHN_UNIT),nhn_top)
+SYNTH_SUFFIX := $(patsubst nhn_%,_%,$(filter-out nhn_top,$(SYNTH_UNIT)))
 SYNTH_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   NHN_ROOT=$(CURDIR) WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(JOBS)
 
@@ -119,8 +122,8 @@ synth:
 	@mkdir -p $(SYNTH_WORK)
 	@failed=0; \
 	for build in $(SYNTH_BUILDS); do \
-	  log=$(SYNTH_WORK)/$$build; \
-	  report=$(SYNTH_WORK)/$$build-report.txt; \
+	  log=$(SYNTH_WORK)/$$build$(SYNTH_SUFFIX); \
+	  report=$(SYNTH_WORK)/$$build$(SYNTH_SUFFIX)-report.txt; \
 	  rm -f $$report; \
 	  echo "synth $$build"; \
 	  $(SYNTH_FLOW) NHN_BUILD=$$build synth >$$log-synth.log 2>&1 \
@@ -128,8 +131,8 @@ synth:
 	  $(SYNTH_FLOW) NHN_BUILD=$$build NHN_TIMING_REPORT=$$report RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
 	    run >$$log-timing.log 2>&1 \
 	    || { echo "FAIL synth $$build: timing, see $$log-timing.log"; failed=1; continue; }; \
-	  python3 scripts/synth_report.py $$build rtl/cfg/$$build/nhn_cfg_pkg.sv $$report \
-	    $(SYNTH_WORK)/reports/asap7/nhn_$$build/base/synth_stat.txt || failed=1; \
+	  python3 scripts/synth_report.py $$build $(SYNTH_UNIT) rtl/cfg/$$build/nhn_cfg_pkg.sv $$report \
+	    $(SYNTH_WORK)/reports/asap7/nhn_$$build$(SYNTH_SUFFIX)/base/synth_stat.txt || failed=1; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "synth failed"; exit 1; fi
 

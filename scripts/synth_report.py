@@ -5,7 +5,8 @@ import sys
 
 MACRO_SHAPE = re.compile(r"fake\w*?_(\d+)x(\d+)$")
 SECTIONS = ("cells", "std_area", "macros", "macro_area", "buffers", "registers",
-            "clocked_registers", "period", "wns", "tns", "failing_endpoints")
+            "clocked_registers", "period", "wns", "tns", "failing_endpoints", "wire_allowance",
+            "wns_internal")
 
 
 def config_value(text, name):
@@ -15,15 +16,19 @@ def config_value(text, name):
     return int(found.group(1))
 
 
-def unit_areas(stat_path):
+def unit_areas(stat_path, unit_name):
     # cells, standard-cell area and flop area summed over every module below each top-level unit
     units = {}
     for block in stat_path.read_text().split("\n=== ")[1:]:
         name = block.split(" ===", 1)[0]
-        if "$" not in name:
+        if "$" in name:
+            parts = name.split("$", 1)[1].split(".")
+            unit = parts[1] if len(parts) > 1 else "top"
+        elif name == unit_name and unit_name != "nhn_top":
+            # a unit synthesized alone keeps its own logic in its top module
+            unit = "top"
+        else:
             continue
-        parts = name.split("$", 1)[1].split(".")
-        unit = parts[1] if len(parts) > 1 else "top"
         cells = re.search(r"^\s+(\d+)\s+\S+\s+cells$", block, re.M)
         area = re.search(r"Chip area for module '[^']*': ([0-9.]+)", block)
         flops = re.search(r"used for sequential elements: ([0-9.]+)", block)
@@ -47,10 +52,11 @@ def show_path(build, label, path):
 
 
 def main():
-    build = sys.argv[1]
-    config = pathlib.Path(sys.argv[2]).read_text()
-    report_path = pathlib.Path(sys.argv[3])
-    stat_path = pathlib.Path(sys.argv[4])
+    unit_name = sys.argv[2]
+    build = sys.argv[1] if unit_name == "nhn_top" else f"{sys.argv[1]} {unit_name}"
+    config = pathlib.Path(sys.argv[3]).read_text()
+    report_path = pathlib.Path(sys.argv[4])
+    stat_path = pathlib.Path(sys.argv[5])
     if not report_path.exists():
         sys.exit(f"FAIL synth {build}: no report at {report_path}")
     if not stat_path.exists():
@@ -101,7 +107,8 @@ def main():
         if not shape:
             sys.exit(f"FAIL synth {build}: snoop-filter macro {name} has no size in its name")
         sf_bits += count * int(shape.group(1)) * int(shape.group(2))
-    if sf_bits == 0:
+    sf_held = unit_name in ("nhn_top", "nhn_req_pipe")
+    if sf_held and sf_bits == 0:
         sys.exit(f"FAIL synth {build}: no snoop-filter macro in the netlist")
     per_line = sf_bits / tracked
 
@@ -110,25 +117,30 @@ def main():
           f"{figures['std_area']:.1f} um^2")
     print(f"synth {build}: {int(figures['macros'])} macros, {figures['macro_area']:.1f} um^2 "
           f"({kinds})")
-    print(f"synth {build}: snoop filter {sf_bits} bits in macros for {tracked} tracked lines")
-    print(f"TARGET {build} sf_bits_per_line_synth {per_line:.2f} 40")
-    units_area = unit_areas(stat_path)
+    if sf_held:
+        print(f"synth {build}: snoop filter {sf_bits} bits in macros for {tracked} tracked lines")
+        print(f"TARGET {build} sf_bits_per_line_synth {per_line:.2f} 40")
+    else:
+        print(f"synth {build}: the snoop filter is outside {unit_name}, so its bits are not counted")
+    units_area = unit_areas(stat_path, unit_name)
     for unit, (cells, area, flop_area) in sorted(units_area.items(), key=lambda item: -item[1][1]):
         print(f"area {build}: unit {unit} {cells} cells, {area:.1f} um^2, "
               f"{100.0 * flop_area / max(area, 1.0):.0f}% of it in flops")
 
-    print(f"timing {build}: period {figures['period']:.0f} ps, slow corner, before placement, "
+    print(f"timing {build}: period {figures['period']:.0f} ps less a wire allowance of "
+          f"{figures['wire_allowance']:.0f} ps, slow corner, before placement, "
           f"{int(figures['buffers'])} buffers added on high-fanout nets")
     print(f"timing {build}: {int(figures['registers'])} registers, all on core_clock")
     print(f"timing {build}: WNS {figures['wns']:.1f} ps, TNS {figures['tns']:.1f} ps, "
-          f"{int(figures['failing_endpoints'])} failing endpoints")
+          f"{int(figures['failing_endpoints'])} failing endpoints, worst register to register "
+          f"{figures['wns_internal']:.1f} ps")
     for unit, slack, count in sorted(units, key=lambda item: item[1]):
         print(f"timing {build}: unit {unit} worst {slack:.1f} ps, {count} failing endpoints")
         show_path(build, f"into {unit}", unit_paths.get(unit))
     for label, path in paths:
         show_path(build, f"path {label}", path)
 
-    if per_line > 40:
+    if sf_held and per_line > 40:
         sys.exit(f"FAIL synth {build}: snoop-filter storage above 40 bits per tracked line")
 
 

@@ -1,8 +1,9 @@
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+set design [expr { [info exists ::env(NHN_TIMING_DESIGN)] ? $::env(NHN_TIMING_DESIGN) : "1_synth" }]
+load_design $design.odb $design.sdc
 
 set report_file $::env(NHN_TIMING_REPORT)
-set path_count 5
+set path_count 20
 set out [open $report_file w]
 
 # a pin name is the kept hierarchy, then the cell with its flattened path, then the pin
@@ -79,6 +80,15 @@ foreach kind [lsort [array names sf_kinds]] {
 set_false_path -from [get_ports rst_ni]
 set sta_recovery_removal_checks_enabled 0
 
+# Setup is checked with an uncertainty for the wires and clock tree that this netlist lacks.
+# It is the largest loss of worst slack from floorplan to routed layout among the units of
+# the pnr build (nhn_data_path, doc/results.rst). NHN_WIRE_ALLOWANCE=0 times without it.
+set wire_allowance 350.0
+if { [info exists ::env(NHN_WIRE_ALLOWANCE)] } {
+  set wire_allowance $::env(NHN_WIRE_ALLOWANCE)
+}
+set_clock_uncertainty -setup $wire_allowance [get_clocks core_clock]
+
 # high-fanout nets get the buffer trees that the flow would otherwise add after placement
 repair_design -pre_placement
 puts $out "buffers [expr { [llength [[ord::get_db_block] getInsts]] - $std_cells - $macro_count }]"
@@ -95,6 +105,23 @@ puts $out [format "period %.1f" [get_property [get_clocks core_clock] period]]
 puts $out [format "wns %.1f" [expr { min($wns, 0.0) }]]
 puts $out [format "tns %.1f" $tns]
 puts $out "failing_endpoints $failing"
+puts $out [format "wire_allowance %.1f" $wire_allowance]
+
+# register to register, the SF and data-buffer macros counted as registers
+set internal [all_registers -edge_triggered]
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] isBlock] } {
+    lappend internal [get_cells [$inst getName]]
+  }
+}
+set wns_internal ""
+foreach path [find_timing_paths -from $internal -to $internal -path_delay max \
+                -group_path_count 1 -endpoint_path_count 1] {
+  set wns_internal [get_property $path slack]
+}
+if { $wns_internal != "" } {
+  puts $out [format "wns_internal %.1f" $wns_internal]
+}
 
 proc put_path { out label path } {
   set units [list]
