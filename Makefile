@@ -122,8 +122,8 @@ synth:
 	@mkdir -p $(SYNTH_WORK)
 	@failed=0; \
 	for build in $(SYNTH_BUILDS); do \
-	  log=$(SYNTH_WORK)/$$build$(SYNTH_SUFFIX); \
-	  report=$(SYNTH_WORK)/$$build$(SYNTH_SUFFIX)-report.txt; \
+	  log=$(SYNTH_WORK)/$${build}$(SYNTH_SUFFIX); \
+	  report=$(SYNTH_WORK)/$${build}$(SYNTH_SUFFIX)-report.txt; \
 	  rm -f $$report; \
 	  echo "synth $$build"; \
 	  $(SYNTH_FLOW) NHN_BUILD=$$build synth >$$log-synth.log 2>&1 \
@@ -132,7 +132,7 @@ synth:
 	    run >$$log-timing.log 2>&1 \
 	    || { echo "FAIL synth $$build: timing, see $$log-timing.log"; failed=1; continue; }; \
 	  python3 scripts/synth_report.py $$build $(SYNTH_UNIT) rtl/cfg/$$build/nhn_cfg_pkg.sv $$report \
-	    $(SYNTH_WORK)/reports/asap7/nhn_$$build$(SYNTH_SUFFIX)/base/synth_stat.txt || failed=1; \
+	    $(SYNTH_WORK)/reports/asap7/nhn_$${build}$(SYNTH_SUFFIX)/base/synth_stat.txt || failed=1; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "synth failed"; exit 1; fi
 
