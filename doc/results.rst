@@ -134,8 +134,9 @@ own (``SYNTH_HIERARCHICAL``), because the flow's final ABC mapping of the flat l
 build does not finish. ``SYNTH_ARGS = -noabc`` removes only the ABC call inside Yosys
 ``synth``, not that one. The netlist is loaded into OpenROAD, its high-fanout nets get
 buffer trees from ``repair_design -pre_placement``, and setup is timed at the slow
-corner (WC) against ``syn/constraints.sdc`` with no wire parasitics. The reset input is
-not timed before placement. The target fails if a report section is missing, if a
+corner (WC) against ``syn/constraints.sdc`` with no wire parasitics and with a setup
+uncertainty of 350 ps, the wire allowance (see Wire allowance). The reset input is not
+timed before placement. The target fails if a report section is missing, if a
 register is not on the clock, or if the SF macros hold more than 40 bits per tracked
 line.
 
@@ -225,6 +226,146 @@ masks reached from an owed-grant count through the grant choice.
 
 The large build took 89 minutes to synthesize and time at a load average of 10 to 16,
 and the small build 21 minutes.
+
+The figures above were timed without the wire allowance, which came later.
+
+Wire allowance
+~~~~~~~~~~~~~~
+
+The netlist that ``make synth`` times has neither wires nor a clock tree, so
+``syn/timing.tcl`` checks setup with a clock uncertainty of 350 ps. This wire allowance
+is the largest loss of worst setup slack between the floorplan and the routed layout
+among the routed units of ``make pnr``. ``NHN_WIRE_ALLOWANCE`` overrides it, and 0 times
+without it. The layouts time their own wires and clock tree and do not use it.
+
+Each routed unit was taken through the flow on commit b8a1a58 up to the floorplan (the
+command of ``make pnr`` with the flow's ``floorplan`` target in place of ``finish``). Its
+floorplan database was then timed by ``syn/timing.tcl`` with
+``NHN_TIMING_DESIGN=2_1_floorplan`` and ``NHN_WIRE_ALLOWANCE=0``, as ``make synth`` times
+a netlist. The logic that synthesis reads for these units is the same on b8a1a58 as on
+the commits of their routed layouts, because the later changes to their files are
+assertions and invariants, which synthesis leaves out. The floorplan stage of the flow
+removes dead logic, inserts tie cells and runs ``repair_timing`` for setup (unbuffering,
+upsizing and pin swaps, no buffering). That repair found no violation in any unit, so
+every floorplan figure equals the figure of the unit's synthesized netlist. The routed
+figures are those of Routed units, timed with extracted parasitics and a propagated
+clock. The register-to-register column counts the SF and data-buffer macros as
+registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Unit
+     - RTL of the layout
+     - Floorplan, worst setup slack
+     - Floorplan, register to register
+     - Routed, worst setup slack
+     - Loss
+   * - nhn_rsp_in
+     - 208a20a
+     - 1,185.0 ps
+     - 1,775.7 ps
+     - 986.1 ps
+     - 198.9 ps
+   * - nhn_rsp_out
+     - 208a20a
+     - 728.4 ps
+     - 1,724.3 ps
+     - 703.7 ps
+     - 24.7 ps
+   * - nhn_ctrl
+     - 208a20a
+     - 711.2 ps
+     - 1,258.6 ps
+     - 657.2 ps
+     - 54.0 ps
+   * - nhn_snoop
+     - 208a20a
+     - 724.4 ps
+     - 1,741.3 ps
+     - 687.5 ps
+     - 36.9 ps
+   * - nhn_mem_port
+     - 208a20a
+     - 710.3 ps
+     - 1,591.3 ps
+     - 544.1 ps
+     - 166.2 ps
+   * - nhn_trackers
+     - 913ac3b
+     - 437.5 ps
+     - 1,441.9 ps
+     - 284.3 ps
+     - 153.2 ps
+   * - nhn_ingress
+     - 4884063
+     - 120.4 ps
+     - 778.0 ps
+     - 80.2 ps
+     - 40.2 ps
+   * - nhn_io_port
+     - 86ed8c8
+     - 809.0 ps
+     - 1,313.7 ps
+     - 748.2 ps
+     - 60.8 ps
+   * - nhn_data_path
+     - 86ed8c8, flow of a9a2459
+     - 685.0 ps
+     - 1,473.2 ps
+     - 335.0 ps
+     - 350.0 ps
+
+Every unit loses slack, from 24.7 ps to 350.0 ps. The worst floorplan path of every
+unit starts or ends at a port, and in nhn_data_path it runs from ``trk_route_i`` straight
+through to ``dato_valid_o``. A unit laid out alone has its ports on the die edge, with a
+buffer at each, so a path from an input to an output crosses the die, and nhn_data_path
+has the largest die (about 126 um on a side). A path from a register to an output also
+starts after the insertion delay of the clock tree, while the output budget is taken
+from the ideal clock edge. The routed reports of the table are gone, so their worst
+paths are known only where a unit was routed again.
+
+nhn_rsp_in, nhn_rsp_out, nhn_snoop and nhn_ctrl were routed again on commit b8a1a58
+and gave the same worst setup slacks as in the table. The worst routed path of
+nhn_rsp_in runs from a read pointer register, which the clock tree reaches 119.5 ps
+after the clock port, through a buffer placed on a net of 28 loads, to ``lane_o[4]``.
+Those of nhn_rsp_out and nhn_snoop run from an input to an output, and that of nhn_ctrl
+from an APB input to a register, whose late clock gives the path more time. Their
+register-to-register worst slacks, where the insertion delay cancels, lost 56 ps to
+118 ps. Reset recovery, which the routed figures include and the floorplan figures
+leave out, is not the worst check in any of the four.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Register to register, b8a1a58
+     - Floorplan
+     - Routed
+     - Loss
+   * - nhn_rsp_in
+     - 1,775.7 ps
+     - 1,691.8 ps
+     - 83.9 ps
+   * - nhn_rsp_out
+     - 1,724.3 ps
+     - 1,668.4 ps
+     - 55.9 ps
+   * - nhn_snoop
+     - 1,741.3 ps
+     - 1,659.9 ps
+     - 81.4 ps
+   * - nhn_ctrl
+     - 1,258.6 ps
+     - 1,140.2 ps
+     - 118.4 ps
+
+These worst paths are short (446 ps to 963 ps of delay at the floorplan), and their
+losses are 11% to 19% of that delay. The worst paths of the large build are 55
+cells long and fill the period, and those between units carry the wires between units,
+which no layout has measured. The allowance is therefore the largest loss of any kind
+rather than the register-to-register figure.
 
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
