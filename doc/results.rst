@@ -362,10 +362,21 @@ leave out, is not the worst check in any of the four.
      - 118.4 ps
 
 These worst paths are short (446 ps to 963 ps of delay at the floorplan), and their
-losses are 11% to 19% of that delay. The worst paths of the large build are 55
-cells long and fill the period, and those between units carry the wires between units,
-which no layout has measured. The allowance is therefore the largest loss of any kind
-rather than the register-to-register figure.
+losses are 11% to 19% of that delay.
+
+nhn_data_path was taken on to clock tree synthesis on commit b8a1a58 and timed there by
+the flow, with placement parasitics and a propagated clock. Its path from
+``trk_route_i[5]`` to ``dato_valid_o[0]`` fell from 699.9 ps at the floorplan to
+482.3 ps after placement, through nets of four and five loads with slews of up to
+185 ps. After clock tree synthesis the worst path ran from a register that the clock
+reaches 346 ps after the clock port to ``wbuf_rd_data_o[155]``, with 274.7 ps. Its worst
+register-to-register path, from ``buf_trk_q[1]`` to ``u_atomic.old_q[0][60]``, had
+1,508.3 ps at the floorplan and 793.3 ps after clock tree synthesis, a loss of 715 ps
+on one path, with seven buffers placed on its long nets. The core of nhn_data_path is
+sized for its ports and is 30% full. The loss of one path can therefore be twice the
+allowance. The allowance covers the loss of worst slack that the units showed, not the
+loss of every path, and it does not measure the wires between the units of the large
+build, which is not laid out.
 
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
