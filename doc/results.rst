@@ -239,8 +239,8 @@ among the routed units of ``make pnr``. ``NHN_WIRE_ALLOWANCE`` overrides it, and
 without it. The layouts time their own wires and clock tree and do not use it.
 
 Each routed unit was taken through the flow on commit b8a1a58 up to the floorplan (the
-command of ``make pnr`` with the flow's ``floorplan`` target in place of ``finish``). Its
-floorplan database was then timed by ``syn/timing.tcl`` with
+command of ``make pnr`` with the flow's ``floorplan`` target in place of ``finish``), and
+nhn_req_pipe's floorplan is that of its own layout. Each floorplan database was then timed by ``syn/timing.tcl`` with
 ``NHN_TIMING_DESIGN=2_1_floorplan`` and ``NHN_WIRE_ALLOWANCE=0``, as ``make synth`` times
 a netlist. The logic that synthesis reads for these units is the same on b8a1a58 as on
 the commits of their routed layouts, because the later changes to their files are
@@ -316,6 +316,12 @@ registers.
      - 1,473.2 ps
      - 335.0 ps
      - 350.0 ps
+   * - nhn_req_pipe
+     - b8a1a58
+     - 410.1 ps
+     - 1,571.8 ps
+     - 161.8 ps
+     - 248.3 ps
 
 Every unit loses slack, from 24.7 ps to 350.0 ps. The worst floorplan path of every
 unit starts or ends at a port, and in nhn_data_path it runs from ``trk_route_i`` straight
@@ -373,8 +379,10 @@ reaches 346 ps after the clock port to ``wbuf_rd_data_o[155]``, with 274.7 ps. I
 register-to-register path, from ``buf_trk_q[1]`` to ``u_atomic.old_q[0][60]``, had
 1,508.3 ps at the floorplan and 793.3 ps after clock tree synthesis, a loss of 715 ps
 on one path, with seven buffers placed on its long nets. The core of nhn_data_path is
-sized for its ports and is 30% full. The loss of one path can therefore be twice the
-allowance. The allowance covers the loss of worst slack that the units showed, not the
+sized for its ports and is 30% full. In the routed nhn_req_pipe, whose logic lies
+between its two macros, the worst register-to-register path (``stage_valid_q[1]`` to
+``alloc_req_o[47]``) had 1,665.7 ps at the floorplan and 1,025.9 ps routed, a loss of
+639.8 ps. The loss of one path can therefore be twice the allowance. The allowance covers the loss of worst slack that the units showed, not the
 loss of every path, and it does not measure the wires between the units of the large
 build, which is not laid out.
 
@@ -618,8 +626,9 @@ cells take 44% of the core.
 Routed units
 ~~~~~~~~~~~~
 
-Nine units pass ``make pnr`` with the floorplan above (``make pnr PNR_UNITS=<unit>``).
-For each of them the logic that synthesis reads is the shipped RTL, because the later
+Every unit passes ``make pnr`` with the floorplan above (``make pnr PNR_UNITS=<unit>``).
+The nine below were laid out first, and nhn_req_pipe is given on its own (see
+nhn_req_pipe). For each of the nine the logic that synthesis reads is the shipped RTL, because the later
 commits change only invariants, checks and other units. nhn_data_path was laid out on
 commit 86ed8c8 with the flow settings of commit a9a2459, which time its inputs for hold
 from a clock 200 ps late (see below).
@@ -791,38 +800,50 @@ Setup is still timed from the ideal edge, and the outputs keep their budgets. Ho
 repair then needed 12 buffers at 28 endpoints. An earlier run at 40% utilization and a
 placement density of 0.60 (commit 2114e38) was stopped in global routing.
 
-Unit without a routed layout
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+nhn_req_pipe
+~~~~~~~~~~~~
 
-nhn_req_pipe has no routed layout, so its routing, router DRC and post-route timing are
-unknown. Its best run of three, on commit 2114e38 at a load average of about 33, was
-stopped in detailed routing because it could not finish in the time available. The
-figures are the last that the flow reported, with the parasitics of that stage.
+nhn_req_pipe was laid out on commit b8a1a58 at a load average of about 20 to 30. The
+flow was stopped once in detailed routing and resumed there from the result of global
+routing. The resumed detailed routing took 41 minutes, with the router at 8.0 GB at its
+peak, and its passes ended with 1,135, 137, 17 and 0 violations. Its worst setup path at
+the slow corner runs from ``trk_busy_i[2]`` to ``new_ready_o``, through the unit from an
+input to an output.
 
 .. list-table::
    :header-rows: 1
    :widths: 50 50
 
-   * - Figure (``make pnr``, last stage reached)
+   * - Figure (``make pnr``, b8a1a58)
      - nhn_req_pipe
-   * - RTL commit
-     - 2114e38
-   * - Last stage finished
-     - global routing
-   * - Standard cells, with tap, end and buffer cells
-     - 9,211
+   * - Standard cells
+     - 6,853
    * - Standard-cell area
-     - 966.0 um^2
-   * - Macro area
-     - 6,774.0 um^2
+     - 891.1 um^2
+   * - Macros, macro area
+     - 2, 6,774.0 um^2
+   * - Core area
+     - 17,759.1 um^2
    * - Die area
      - 18,384.8 um^2
    * - Utilization
-     - 43.6%
+     - 43.2%
+   * - Nets routed, unrouted
+     - 7,653, 0
+   * - Router DRC violations
+     - 0
    * - Worst setup slack, WC
-     - 137.4 ps
-   * - Detailed routing when stopped
-     - first pass 1,135 violations in 40 minutes, second pass at 30% with 815
+     - 161.8 ps
+   * - Worst hold slack, WC
+     - 48.6 ps
+   * - Worst setup slack, BC
+     - 537.1 ps
+   * - Worst hold slack, BC
+     - 12.6 ps
+
+Three earlier runs, on commit 2114e38 at a load average of about 33, were stopped in
+detailed routing. The best of them had 1,135 violations after its first pass of 40
+minutes.
 
 Gate-level simulation
 ---------------------
