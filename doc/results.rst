@@ -134,8 +134,9 @@ own (``SYNTH_HIERARCHICAL``), because the flow's final ABC mapping of the flat l
 build does not finish. ``SYNTH_ARGS = -noabc`` removes only the ABC call inside Yosys
 ``synth``, not that one. The netlist is loaded into OpenROAD, its high-fanout nets get
 buffer trees from ``repair_design -pre_placement``, and setup is timed at the slow
-corner (WC) against ``syn/constraints.sdc`` with no wire parasitics. The reset input is
-not timed before placement. The target fails if a report section is missing, if a
+corner (WC) against ``syn/constraints.sdc`` with no wire parasitics and with a setup
+uncertainty of 350 ps, the wire allowance (see Wire allowance). The reset input is not
+timed before placement. The target fails if a report section is missing, if a
 register is not on the clock, or if the SF macros hold more than 40 bits per tracked
 line.
 
@@ -225,6 +226,165 @@ masks reached from an owed-grant count through the grant choice.
 
 The large build took 89 minutes to synthesize and time at a load average of 10 to 16,
 and the small build 21 minutes.
+
+The figures above were timed without the wire allowance, which came later.
+
+Wire allowance
+~~~~~~~~~~~~~~
+
+The netlist that ``make synth`` times has neither wires nor a clock tree, so
+``syn/timing.tcl`` checks setup with a clock uncertainty of 350 ps. This wire allowance
+is the largest loss of worst setup slack between the floorplan and the routed layout
+among the routed units of ``make pnr``. ``NHN_WIRE_ALLOWANCE`` overrides it, and 0 times
+without it. The layouts time their own wires and clock tree and do not use it.
+
+Each routed unit was taken through the flow on commit b8a1a58 up to the floorplan (the
+command of ``make pnr`` with the flow's ``floorplan`` target in place of ``finish``), and
+nhn_req_pipe's floorplan is that of its own layout. Each floorplan database was then timed by ``syn/timing.tcl`` with
+``NHN_TIMING_DESIGN=2_1_floorplan`` and ``NHN_WIRE_ALLOWANCE=0``, as ``make synth`` times
+a netlist. The logic that synthesis reads for these units is the same on b8a1a58 as on
+the commits of their routed layouts, because the later changes to their files are
+assertions and invariants, which synthesis leaves out. The floorplan stage of the flow
+removes dead logic, inserts tie cells and runs ``repair_timing`` for setup (unbuffering,
+upsizing and pin swaps, no buffering). That repair found no violation in any unit, so
+every floorplan figure equals the figure of the unit's synthesized netlist. The routed
+figures are those of Routed units, timed with extracted parasitics and a propagated
+clock. The register-to-register column counts the SF and data-buffer macros as
+registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Unit
+     - RTL of the layout
+     - Floorplan, worst setup slack
+     - Floorplan, register to register
+     - Routed, worst setup slack
+     - Loss
+   * - nhn_rsp_in
+     - 208a20a
+     - 1,185.0 ps
+     - 1,775.7 ps
+     - 986.1 ps
+     - 198.9 ps
+   * - nhn_rsp_out
+     - 208a20a
+     - 728.4 ps
+     - 1,724.3 ps
+     - 703.7 ps
+     - 24.7 ps
+   * - nhn_ctrl
+     - 208a20a
+     - 711.2 ps
+     - 1,258.6 ps
+     - 657.2 ps
+     - 54.0 ps
+   * - nhn_snoop
+     - 208a20a
+     - 724.4 ps
+     - 1,741.3 ps
+     - 687.5 ps
+     - 36.9 ps
+   * - nhn_mem_port
+     - 208a20a
+     - 710.3 ps
+     - 1,591.3 ps
+     - 544.1 ps
+     - 166.2 ps
+   * - nhn_trackers
+     - 913ac3b
+     - 437.5 ps
+     - 1,441.9 ps
+     - 284.3 ps
+     - 153.2 ps
+   * - nhn_ingress
+     - 4884063
+     - 120.4 ps
+     - 778.0 ps
+     - 80.2 ps
+     - 40.2 ps
+   * - nhn_io_port
+     - 86ed8c8
+     - 809.0 ps
+     - 1,313.7 ps
+     - 748.2 ps
+     - 60.8 ps
+   * - nhn_data_path
+     - 86ed8c8, flow of a9a2459
+     - 685.0 ps
+     - 1,473.2 ps
+     - 335.0 ps
+     - 350.0 ps
+   * - nhn_req_pipe
+     - b8a1a58
+     - 410.1 ps
+     - 1,571.8 ps
+     - 161.8 ps
+     - 248.3 ps
+
+Every unit loses slack, from 24.7 ps to 350.0 ps. The worst floorplan path of every
+unit starts or ends at a port, and in nhn_data_path it runs from ``trk_route_i`` straight
+through to ``dato_valid_o``. A unit laid out alone has its ports on the die edge, with a
+buffer at each, so a path from an input to an output crosses the die, and nhn_data_path
+has the largest die (about 126 um on a side). A path from a register to an output also
+starts after the insertion delay of the clock tree, while the output budget is taken
+from the ideal clock edge. The routed reports of the table are gone, so their worst
+paths are known only where a unit was routed again.
+
+nhn_rsp_in, nhn_rsp_out, nhn_snoop and nhn_ctrl were routed again on commit b8a1a58
+and gave the same worst setup slacks as in the table. The worst routed path of
+nhn_rsp_in runs from a read pointer register, which the clock tree reaches 119.5 ps
+after the clock port, through a buffer placed on a net of 28 loads, to ``lane_o[4]``.
+Those of nhn_rsp_out and nhn_snoop run from an input to an output, and that of nhn_ctrl
+from an APB input to a register, whose late clock gives the path more time. Their
+register-to-register worst slacks, where the insertion delay cancels, lost 56 ps to
+118 ps. Reset recovery, which the routed figures include and the floorplan figures
+leave out, is not the worst check in any of the four.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Register to register, b8a1a58
+     - Floorplan
+     - Routed
+     - Loss
+   * - nhn_rsp_in
+     - 1,775.7 ps
+     - 1,691.8 ps
+     - 83.9 ps
+   * - nhn_rsp_out
+     - 1,724.3 ps
+     - 1,668.4 ps
+     - 55.9 ps
+   * - nhn_snoop
+     - 1,741.3 ps
+     - 1,659.9 ps
+     - 81.4 ps
+   * - nhn_ctrl
+     - 1,258.6 ps
+     - 1,140.2 ps
+     - 118.4 ps
+
+These worst paths are short (446 ps to 963 ps of delay at the floorplan), and their
+losses are 11% to 19% of that delay.
+
+nhn_data_path was taken on to clock tree synthesis on commit b8a1a58 and timed there by
+the flow, with placement parasitics and a propagated clock. Its path from
+``trk_route_i[5]`` to ``dato_valid_o[0]`` fell from 699.9 ps at the floorplan to
+482.3 ps after placement, through nets of four and five loads with slews of up to
+185 ps. After clock tree synthesis the worst path ran from a register that the clock
+reaches 346 ps after the clock port to ``wbuf_rd_data_o[155]``, with 274.7 ps. Its worst
+register-to-register path, from ``buf_trk_q[1]`` to ``u_atomic.old_q[0][60]``, had
+1,508.3 ps at the floorplan and 793.3 ps after clock tree synthesis, a loss of 715 ps
+on one path, with seven buffers placed on its long nets. The core of nhn_data_path is
+sized for its ports and is 30% full. In the routed nhn_req_pipe, whose logic lies
+between its two macros, the worst register-to-register path (``stage_valid_q[1]`` to
+``alloc_req_o[47]``) had 1,665.7 ps at the floorplan and 1,025.9 ps routed, a loss of
+639.8 ps. The loss of one path can therefore be twice the allowance. The allowance covers the loss of worst slack that the units showed, not the
+loss of every path, and it does not measure the wires between the units of the large
+build, which is not laid out.
 
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -466,8 +626,9 @@ cells take 44% of the core.
 Routed units
 ~~~~~~~~~~~~
 
-Nine units pass ``make pnr`` with the floorplan above (``make pnr PNR_UNITS=<unit>``).
-For each of them the logic that synthesis reads is the shipped RTL, because the later
+Every unit passes ``make pnr`` with the floorplan above (``make pnr PNR_UNITS=<unit>``).
+The nine below were laid out first, and nhn_req_pipe is given on its own (see
+nhn_req_pipe). For each of the nine the logic that synthesis reads is the shipped RTL, because the later
 commits change only invariants, checks and other units. nhn_data_path was laid out on
 commit 86ed8c8 with the flow settings of commit a9a2459, which time its inputs for hold
 from a clock 200 ps late (see below).
@@ -639,38 +800,50 @@ Setup is still timed from the ideal edge, and the outputs keep their budgets. Ho
 repair then needed 12 buffers at 28 endpoints. An earlier run at 40% utilization and a
 placement density of 0.60 (commit 2114e38) was stopped in global routing.
 
-Unit without a routed layout
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+nhn_req_pipe
+~~~~~~~~~~~~
 
-nhn_req_pipe has no routed layout, so its routing, router DRC and post-route timing are
-unknown. Its best run of three, on commit 2114e38 at a load average of about 33, was
-stopped in detailed routing because it could not finish in the time available. The
-figures are the last that the flow reported, with the parasitics of that stage.
+nhn_req_pipe was laid out on commit b8a1a58 at a load average of about 20 to 30. The
+flow was stopped once in detailed routing and resumed there from the result of global
+routing. The resumed detailed routing took 41 minutes, with the router at 8.0 GB at its
+peak, and its passes ended with 1,135, 137, 17 and 0 violations. Its worst setup path at
+the slow corner runs from ``trk_busy_i[2]`` to ``new_ready_o``, through the unit from an
+input to an output.
 
 .. list-table::
    :header-rows: 1
    :widths: 50 50
 
-   * - Figure (``make pnr``, last stage reached)
+   * - Figure (``make pnr``, b8a1a58)
      - nhn_req_pipe
-   * - RTL commit
-     - 2114e38
-   * - Last stage finished
-     - global routing
-   * - Standard cells, with tap, end and buffer cells
-     - 9,211
+   * - Standard cells
+     - 6,853
    * - Standard-cell area
-     - 966.0 um^2
-   * - Macro area
-     - 6,774.0 um^2
+     - 891.1 um^2
+   * - Macros, macro area
+     - 2, 6,774.0 um^2
+   * - Core area
+     - 17,759.1 um^2
    * - Die area
      - 18,384.8 um^2
    * - Utilization
-     - 43.6%
+     - 43.2%
+   * - Nets routed, unrouted
+     - 7,653, 0
+   * - Router DRC violations
+     - 0
    * - Worst setup slack, WC
-     - 137.4 ps
-   * - Detailed routing when stopped
-     - first pass 1,135 violations in 40 minutes, second pass at 30% with 815
+     - 161.8 ps
+   * - Worst hold slack, WC
+     - 48.6 ps
+   * - Worst setup slack, BC
+     - 537.1 ps
+   * - Worst hold slack, BC
+     - 12.6 ps
+
+Three earlier runs, on commit 2114e38 at a load average of about 33, were stopped in
+detailed routing. The best of them had 1,135 violations after its first pass of 40
+minutes.
 
 Gate-level simulation
 ---------------------
