@@ -386,6 +386,69 @@ between its two macros, the worst register-to-register path (``stage_valid_q[1]`
 loss of every path, and it does not measure the wires between the units of the large
 build, which is not laid out.
 
+With the allowance, the large build of commit b8a1a58 fails setup. Its netlist has the
+same 649,356 cells and 52,550 added buffers as that of 4884063, and its worst slack
+without the allowance is the +34.0 ps above, so the allowance moves every figure by
+350 ps. ``make synth`` took 57 minutes for the synthesis and a first timing run that
+ended on a termination signal, and the timing run alone took 10 minutes with OpenROAD at
+3.8 GB, at a load average of 20 to 30.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure (``make synth``, large, b8a1a58, 350 ps allowance)
+     - Result
+   * - Worst setup slack, every endpoint and register to register
+     - -316.0 ps
+   * - Total negative slack
+     - -1,840,522.9 ps
+   * - Failing endpoints
+     - 10,366
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Failing endpoints by unit
+     - Endpoints
+     - Worst slack
+     - Cells on the worst path
+   * - u_snoop
+     - 8,736
+     - -316.0 ps
+     - 55
+   * - u_data_path/u_atomic
+     - 976
+     - -49.4 ps
+     - 53
+   * - u_ingress/u_slots
+     - 327
+     - -296.3 ps
+     - 54
+   * - u_ingress/u_grant
+     - 292
+     - -290.3 ps
+     - 35
+   * - u_trackers
+     - 24
+     - -200.8 ps
+     - 48
+   * - u_mem_port
+     - 11
+     - -19.8 ps
+     - 44
+
+The 20 worst endpoints fall into two groups. Three snoop-done registers of nhn_snoop
+(-316.0 ps to -301.3 ps, 55 cells) are reached from the phase register of tracker 36
+through the tracker entry, the snoop arbiter of nhn_trackers and nhn_trackers' own
+logic. Seventeen request registers of nhn_ingress_slots (-296.3 ps and -296.2 ps, 54
+cells) are reached from a stage valid register of nhn_req_pipe through nhn_trackers,
+the top level and nhn_req_pipe again. The worst paths into u_ingress/u_grant start at
+the ``req_flit_i`` input, those into u_trackers at a buffer count of nhn_rsp_in, and
+those into u_data_path/u_atomic and u_mem_port at the same stage valid register of
+nhn_req_pipe.
+
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
 
