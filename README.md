@@ -156,8 +156,9 @@ The other checks of a release have these results.
 | check | target | commit | result |
 |---|---|---|---|
 | SF bits per tracked line, netlist macros | `make synth` | 4884063 | 39.00 in both builds |
-| setup at 450 MHz before placement | `make synth` | 4884063 | both builds pass, large with +34.0 ps and small with +443.3 ps to spare |
-| layout of the pnr build, unit by unit | `make pnr` | 208a20a, 913ac3b, 86ed8c8, a9a2459, 4884063 | 9 of 10 units routed with no DRC violation and no negative slack at WC and BC, nhn_req_pipe not routed |
+| setup at 450 MHz before placement, no wire allowance | `make synth` | 4884063 | both builds pass, large with +34.0 ps and small with +443.3 ps to spare |
+| setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | b8a1a58 | large fails by -316.0 ps at 10,366 endpoints |
+| layout of the pnr build, unit by unit | `make pnr` | 208a20a, 913ac3b, 86ed8c8, a9a2459, 4884063, b8a1a58 | 10 of 10 units routed with no DRC violation and no negative slack at WC and BC |
 | netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 4884063 | pass |
 | lint of the large, small, formal and pnr builds | `make lint` | 4884063 | pass |
 | CI, three jobs | `.ci/run` | 4884063 | pass in 2,285 s under load, with 322 of 322 tests, 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
@@ -184,9 +185,13 @@ shipped RTL. These are missing:
 Each item names what fails or is missing and why. dv/known_issues.txt lists the same
 items, one line each, with the figures.
 
-- The large build meets setup at 450 MHz in `make synth` with 34.0 ps to spare at
-  commit 4884063, timed before placement without wire parasitics, so placement and
-  routing may take that margin. Only the units of the pnr build are laid out.
+- The large build fails setup at 450 MHz in `make synth` with the 350 ps wire
+  allowance, by -316.0 ps at 10,366 endpoints on commit b8a1a58. The worst paths run
+  from a tracker entry's phase register through the snoop arbiter of nhn_trackers into
+  nhn_snoop, and from a stage valid register of nhn_req_pipe through nhn_trackers into
+  nhn_ingress_slots. The allowance is the largest loss of worst slack from floorplan to
+  routed layout among the units, and single paths lost up to 715 ps (doc/results.rst,
+  Wire allowance). Only the units of the pnr build are laid out.
 - While I/O requests of two reserved classes both wait with no tracker of their
   classes, granted agent resends can take every tracker that frees, so the
   specification's I/O bound J holds only while at most one such class waits. This was
@@ -219,9 +224,8 @@ items, one line each, with the figures.
   operations). When nothing at the ports shows the order, the reference model keeps both
   values possible until a transfer of the line shows it. The random I/O tests print the
   count as `RESULT io_writes`.
-- `make pnr` has no routed layout of nhn_req_pipe, so its routing, router DRC and
-  post-route timing are unknown. The units are laid out
-  one at a time, so a path between units is timed only against the port budgets.
+- The units are laid out one at a time, so a path between units is timed only against
+  the port budgets in `make pnr`, and whole only by `make synth` before placement.
 - At the fast corner (BC), OpenSTA reports that the timing arcs of the XOR and XNOR
   cells of the platform's FF library are not found in the SS library cells (STA-1111),
   so the fast-corner delays of those cells are in doubt.
