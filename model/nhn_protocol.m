@@ -3,19 +3,19 @@ const
   NumLines: 2;
   SfCapacity: 1;
   QueueDepth: 4;
-  -- with BothLines false, line 1 carries no requests and a miss on it is modelled by the
-  -- eviction rule below. Both lines with three outstanding does not finish in five minutes.
+  -- the quick run: one line carries requests and a miss on the other is the eviction rule below
   BothLines: false;
-  PressureLine: 1;
   -- requests outstanding at once, over every agent and line
   MaxOutstanding: 2;
+  -- CleanShared from S and E, MakeUnique from S and O, and full-line I/O writes
+  EveryRequest: false;
   PairVector: true;
   -- false limits the caching agents to ReadShared, ReadUnique, CleanUnique, WriteBackFull and Evict
   AllOps: true;
 
 type
   Agent: scalarset(NumAgents);
-  Line: 0..NumLines - 1;
+  Line: scalarset(NumLines);
   Value: 0..1;
   QueueIndex: 0..QueueDepth - 1;
   QueueCount: 0..QueueDepth;
@@ -129,6 +129,9 @@ var
   queue_count: array [Line] of QueueCount;
   trk: array [Line] of Tracker;
 
+  -- the one line that carries requests in the quick run
+  request_line: Line;
+
   memory: array [Line] of Value;
   latest: array [Line] of Value;
   dead: array [Line] of boolean;
@@ -183,6 +186,27 @@ begin
   else
     return sf[l].state = SF_U;
   endif;
+end;
+
+function MaySend(state: CState; op: ReqOp): boolean;
+begin
+  if !AllOps & !(op = R_READ_SHARED | op = R_READ_UNIQUE | op = R_CLEAN_UNIQUE | op = R_WRITE_BACK | op = R_EVICT) then
+    return false;
+  endif;
+  switch state
+  case C_I:
+    return op = R_READ_SHARED | op = R_READ_UNIQUE | op = R_MAKE_UNIQUE | op = R_CLEAN_SHARED
+         | op = R_CLEAN_INVALID | op = R_MAKE_INVALID | op = R_ATOMIC;
+  case C_S:
+    return op = R_CLEAN_UNIQUE | op = R_EVICT | (EveryRequest & (op = R_CLEAN_SHARED | op = R_MAKE_UNIQUE));
+  case C_E:
+    return op = R_EVICT | (EveryRequest & op = R_CLEAN_SHARED);
+  case C_O:
+    return op = R_CLEAN_UNIQUE | op = R_WRITE_BACK | op = R_WRITE_CLEAN | (EveryRequest & op = R_MAKE_UNIQUE);
+  case C_M:
+    return op = R_WRITE_BACK | op = R_WRITE_CLEAN;
+  endswitch;
+  return false;
 end;
 
 function Outstanding(): 0..NumAgents * NumLines + NumLines;
@@ -381,6 +405,13 @@ begin
   return sf[l].state = SF_I & (r.op = R_READ_SHARED | r.op = R_READ_UNIQUE | r.op = R_CLEAN_UNIQUE | r.op = R_MAKE_UNIQUE);
 end;
 
+-- the choice to switch to the vector exists only for a ReadShared that adds a second holder
+function WideChoice(l: Line): boolean;
+begin
+  return PairVector & queue[l][0].op = R_READ_SHARED & sf[l].state != SF_I & !sf[l].vector
+    & HolderCount(l) = 1 & !sf[l].holders[queue[l][0].agent];
+end;
+
 function CanStart(l: Line): boolean;
 begin
   if TrkBusy(l) | queue_count[l] = 0 then return false; endif;
@@ -538,7 +569,7 @@ begin
     for a: Agent do
       if Targets(l, r, a) then SendSnoop(l, a, S_CLEAN_SHARED, false, r.agent); endif;
     endfor;
-    if sf[l].state = SF_O then
+    if sf[l].state = SF_O | (sf[l].state = SF_U & sf[l].owner != r.agent) then
       sf[l].state := SF_S;
     endif;
 
@@ -683,8 +714,14 @@ begin
   endswitch;
 end;
 
+ruleset first: Line do
 startstate
 begin
+  if BothLines then
+    undefine request_line;
+  else
+    request_line := first;
+  endif;
   for l: Line do
     for a: Agent do
       undefine cache[a][l];
@@ -713,6 +750,7 @@ begin
     dead[l] := false;
   endfor;
 end;
+endruleset;
 
 -- caching agents
 
@@ -722,16 +760,8 @@ ruleset a: Agent; l: Line do
 
   ruleset op: ReqOp do
     rule "agent sends a request"
-      Outstanding() < MaxOutstanding & (forall m: Line do cache[a][m].pending = R_NONE endforall) &
-      (BothLines | l != PressureLine) &
-      (AllOps | op = R_READ_SHARED | op = R_READ_UNIQUE | op = R_CLEAN_UNIQUE | op = R_WRITE_BACK
-       | op = R_EVICT) &
-      ((c.state = C_I & (op = R_READ_SHARED | op = R_READ_UNIQUE | op = R_MAKE_UNIQUE | op = R_CLEAN_SHARED
-                         | op = R_CLEAN_INVALID | op = R_MAKE_INVALID | op = R_ATOMIC)) |
-       (c.state = C_S & (op = R_CLEAN_UNIQUE | op = R_EVICT)) |
-       (c.state = C_E & op = R_EVICT) |
-       (c.state = C_O & (op = R_CLEAN_UNIQUE | op = R_WRITE_BACK | op = R_WRITE_CLEAN)) |
-       (c.state = C_M & (op = R_WRITE_BACK | op = R_WRITE_CLEAN)))
+      c.pending = R_NONE & MaySend(c.state, op) & (BothLines | l = request_line)
+      & (forall m: Line do cache[a][m].pending = R_NONE endforall) & Outstanding() < MaxOutstanding
     ==>
     begin
       req_ch[a][l] := op;
@@ -741,7 +771,7 @@ ruleset a: Agent; l: Line do
   endruleset;
 
   rule "agent stores"
-    (BothLines | l != PressureLine) & c.pending = R_NONE & (c.state = C_E | c.state = C_M)
+    (BothLines | l = request_line) & c.pending = R_NONE & (c.state = C_E | c.state = C_M)
   ==>
   begin
     c.state := C_M;
@@ -750,7 +780,7 @@ ruleset a: Agent; l: Line do
   end;
 
   rule "agent drops a clean line silently"
-    (BothLines | l != PressureLine) & c.pending = R_NONE & (c.state = C_E | c.state = C_S)
+    (BothLines | l = request_line) & c.pending = R_NONE & (c.state = C_E | c.state = C_S)
   ==>
   begin
     SetState(a, l, C_I);
@@ -979,7 +1009,9 @@ endruleset;
 
 ruleset l: Line; op: ReqOp do
   rule "I/O agent sends a line operation"
-    (BothLines | l != PressureLine) & Outstanding() < MaxOutstanding & (forall m: Line do io_pending[m] = R_NONE endforall) & (op = R_IO_READ | op = R_IO_WRITE_PARTIAL)
+    (op = R_IO_READ | op = R_IO_WRITE_PARTIAL | (EveryRequest & op = R_IO_WRITE_FULL))
+    & (BothLines | l = request_line) & (forall m: Line do io_pending[m] = R_NONE endforall)
+    & Outstanding() < MaxOutstanding
   ==>
   begin
     io_pending[l] := op;
@@ -1011,7 +1043,7 @@ ruleset l: Line do
   end;
 
   rule "a miss on the other line takes this entry"
-    !BothLines & l != PressureLine & sf[l].state != SF_I & !TrkBusy(l) & queue_count[l] = 0
+    !BothLines & l = request_line & sf[l].state != SF_I & !TrkBusy(l) & queue_count[l] = 0
   ==>
   begin
     StartEviction(l);
@@ -1019,7 +1051,7 @@ ruleset l: Line do
 
   ruleset wide: boolean do
     rule "home starts the head of the chain"
-      CanStart(l)
+      CanStart(l) & (!wide | WideChoice(l))
     ==>
     begin
       StartHead(l, wide);
@@ -1082,21 +1114,22 @@ invariant "inclusion"
 
 invariant "latest value survives at rest"
   forall l: Line do
-    !LineQuiet(l) | dead[l] | memory[l] = latest[l]
-    | exists a: Agent do Dirty(cache[a][l].state) & cache[a][l].data = latest[l] endexists
+    dead[l] | memory[l] = latest[l]
+    | (exists a: Agent do Dirty(cache[a][l].state) & cache[a][l].data = latest[l] endexists)
+    | !LineQuiet(l)
   endforall;
 
 invariant "memory current when no owner is possible"
   forall l: Line do
-    !LineQuiet(l) | !(sf[l].state = SF_I | sf[l].state = SF_S) | memory[l] = latest[l]
+    !(sf[l].state = SF_I | sf[l].state = SF_S) | memory[l] = latest[l] | !LineQuiet(l)
   endforall;
 
 invariant "pointer mode lists the dirty copy as owner"
   forall l: Line do forall a: Agent do
-    !LineQuiet(l) | !PairVector | sf[l].vector | !Dirty(cache[a][l].state)
-    | ((sf[l].state = SF_U | sf[l].state = SF_O) & sf[l].owner = a)
+    !PairVector | sf[l].vector | !Dirty(cache[a][l].state)
+    | ((sf[l].state = SF_U | sf[l].state = SF_O) & sf[l].owner = a) | !LineQuiet(l)
   endforall endforall;
 
 -- deadlock: work is outstanding but no message is in flight and the home can do nothing
 invariant "no deadlock"
-  forall l: Line do LineQuiet(l) endforall | HomeCanMove();
+  HomeCanMove() | forall l: Line do LineQuiet(l) endforall;
