@@ -143,6 +143,28 @@ begin
   if value = 0 then return 1; else return 0; endif;
 end;
 
+procedure Flip(var value: Value);
+begin
+  if !isundefined(value) then value := Other(value); endif;
+end;
+
+-- values are only ever compared, so a line whose latest value is 1 is stored with every value
+-- of the line inverted, which halves the states per line
+procedure Canonical(l: Line);
+begin
+  if latest[l] = 0 then return; endif;
+  Flip(memory[l]);
+  Flip(latest[l]);
+  for a: Agent do
+    Flip(cache[a][l].data);
+    Flip(snp_rsp_ch[a][l].data);
+    Flip(dat_ch[a][l].data);
+    Flip(copy_ch[a][l].data);
+  endfor;
+  Flip(trk[l].buf_data);
+  Flip(trk[l].copy_data);
+end;
+
 function Valid(state: CState): boolean;
 begin
   return state != C_I;
@@ -777,6 +799,7 @@ ruleset a: Agent; l: Line do
     c.state := C_M;
     c.data := Other(c.data);
     latest[l] := c.data;
+    Canonical(l);
   end;
 
   rule "agent drops a clean line silently"
@@ -924,6 +947,7 @@ ruleset a: Agent; l: Line do
         latest[l] := c.data;
         dead[l] := false;
         ack_ch[a][l] := true;
+        Canonical(l);
       case R_EVICT, R_CLEAN_SHARED, R_CLEAN_INVALID, R_MAKE_INVALID:
       else
         error "unexpected Comp";
@@ -1070,6 +1094,7 @@ ruleset l: Line do
   ==>
   begin
     FinishSnoop(l);
+    Canonical(l);
   end;
 endruleset;
 

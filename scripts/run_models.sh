@@ -61,7 +61,7 @@ for model in "${models[@]}"; do
   ) >"$out/$name.log" 2>&1
   rc=$?
   if [[ $rc -eq 0 ]] && grep -q 'No error found' "$out/$name.log"; then
-    echo "PASS $name in $((SECONDS - start)) s: $(grep -m1 -E 'State Space Explored' "$out/$name.log")"
+    echo "PASS $name in $((SECONDS - start)) s: $(grep -A2 'State Space Explored' "$out/$name.log" | grep -m1 -E 'rules fired' | sed 's/^[[:space:]]*//')"
   else
     echo "FAIL $name (exit $rc, see $out/$name.log)"
     grep -m5 -iE 'error|violated|deadlock|memory' "$out/$name.log" | sed 's/^/  /'
