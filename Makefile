@@ -102,6 +102,7 @@ formal-bounds:
 	@BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) FORMAL_TASKS="$(FORMAL_BOUND_TASKS)" FORMAL_SIM=no \
 	  scripts/formal.sh
 
+# MODEL_CONFIG=full checks the protocol model at its full size, which runs for hours (doc/models.rst)
 model:
 	@scripts/run_models.sh $(BUILD_DIR)/model
 

@@ -55,13 +55,17 @@ for model in "${models[@]}"; do
   fi
 
   # MODEL_MEMORY caps the checker's address space in MB, and MODEL_TIMEOUT=0 lets it run to the end
+  measure=()
+  if [[ -x /usr/bin/time ]]; then measure=(/usr/bin/time -f '%M' -o "$out/$name.peak"); fi
   (
     if [[ -n ${MODEL_MEMORY:-} ]]; then ulimit -v $((MODEL_MEMORY * 1024)); fi
-    exec timeout "${MODEL_TIMEOUT:-300}" stdbuf -oL "$out/$name" </dev/null
+    exec "${measure[@]}" timeout "${MODEL_TIMEOUT:-300}" stdbuf -oL "$out/$name" </dev/null
   ) >"$out/$name.log" 2>&1
   rc=$?
+  peak=""
+  if [[ -s $out/$name.peak ]]; then peak=", peak $(($(tail -n1 "$out/$name.peak") / 1024)) MB"; fi
   if [[ $rc -eq 0 ]] && grep -q 'No error found' "$out/$name.log"; then
-    echo "PASS $name in $((SECONDS - start)) s: $(grep -A2 'State Space Explored' "$out/$name.log" | grep -m1 -E 'rules fired' | sed 's/^[[:space:]]*//')"
+    echo "PASS $name in $((SECONDS - start)) s$peak: $(grep -A2 'State Space Explored' "$out/$name.log" | grep -m1 -E 'rules fired' | sed 's/^[[:space:]]*//')"
   else
     echo "FAIL $name (exit $rc, see $out/$name.log)"
     grep -m5 -iE 'error|violated|deadlock|memory' "$out/$name.log" | sed 's/^/  /'
