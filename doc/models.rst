@@ -1,40 +1,101 @@
 Protocol and pipeline models
 ============================
 
-Two Murphi models are checked with Rumur. ``make model`` generates each
-verifier with ``rumur model/<name>.m --output build/model/<name>.c``, compiles it
-with ``gcc -O2 -mcx16`` and runs it. The models are run outside CI. Each was cut
-down until it finishes in under five minutes on two cores, and what a cut leaves
-out is listed with it.
+Two Murphi models are checked with Rumur. ``make model`` copies each model into
+``build/model``, sets its size constants, generates the verifier with ``rumur``,
+compiles it with ``gcc -O2 -mcx16`` and runs it. The models are run outside CI.
+By default the protocol model runs in its quick configuration, which finishes in
+under five minutes on two idle cores, and ``make model MODEL_CONFIG=full`` runs it
+at full size. The script also reads these variables:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Effect
+   * - ``MODEL_SET``
+     - empty
+     - further constants, for example ``MaxOutstanding=3 EveryRequest=true``
+   * - ``MODEL_ONLY``
+     - empty
+     - run only the named model
+   * - ``MODEL_THREADS``
+     - 2
+     - checker threads
+   * - ``MODEL_TIMEOUT``
+     - 300
+     - limit in seconds, 0 for none
+   * - ``MODEL_MEMORY``
+     - none
+     - limit of the checker's address space in MB
+
+A setting that names no constant of a model is an error. A run passes only when
+the checker ends with "No error found", so a run stopped by its time or memory
+limit fails.
 
 Results
 -------
 
 .. list-table::
    :header-rows: 1
+   :widths: 22 10 8 12 12 10 10 16
 
-   * - Model
+   * - Model and configuration
+     - Commit
+     - Threads
      - States
      - Rules fired
-     - Time (2 threads)
-     - Memory
+     - Time
+     - Peak memory
      - Result
-   * - ``nhn_protocol``
-     - 1,829,642
-     - 6,713,990
-     - 249 s
-     - 170 MB
+   * - ``nhn_protocol``, quick
+     - f84bb9f
+     - 1
+     - 898,712
+     - 3,286,328
+     - 175 s
+     - 84 MB
      - no error
+   * - ``nhn_protocol``, full
+     - e231c42
+     - 2
+     - 9,680,000 explored
+     - about 37,000,000
+     - 1,745 s
+     - about 0.9 GB
+     - not finished, no error in the states explored
+   * - ``nhn_protocol``, one line, three outstanding
+     - f84bb9f
+     - 2
+     - 15,916,322
+     - 60,062,449
+     - 2,628 s
+     - 1,448 MB
+     - no error
+   * - ``nhn_protocol``, both lines, three outstanding, five request types
+     - f84bb9f
+     - 2
+     - 30,700,000 explored
+     - about 141,000,000
+     - 4,070 s
+     - 2.9 GB
+     - not finished, no error in the states explored
    * - ``nhn_pipeline``
+     - f84bb9f
+     - 1
      - 405,300
      - 1,161,188
-     - 15 s
-     - 35 MB
+     - 25 s
+     - 34 MB
      - no error, liveness proved
 
-The times were measured on a shared machine and are an upper bound. The message
-model was run again after its size constants were added, with the same state and
-rule counts, in 720 s on a machine loaded with about 20 jobs on 8 cores.
+The protocol model is the same in both commits. The runs were made with
+``scripts/run_models.sh``, which ``make model`` calls, and the settings of each
+run are given under Configurations. Times are those reported by the checker.
+The runs shared an 8-core machine with a load average of 15 to 30, so the
+checkers got less than their threads' worth of CPU and the times are upper
+bounds.
 
 Message model
 -------------
@@ -45,8 +106,18 @@ own slot per agent and line, and any filled slot can be delivered next. Agents
 follow the agent rules and the snoop table of the interface specification, and
 a message that a state does not expect is an error. The home chains requests per
 line in arrival order and runs the request table, with an SF entry that keeps
-state, holders, a pointer or vector mode and the owner pointer. Data is a one-bit
-value that every store inverts, with a ghost copy of the latest value.
+state, holders, a pointer or vector mode and the owner pointer. The SF holds one
+entry, so a line that needs an entry while the other line holds it evicts the
+other line first. Data is a one-bit value that every store inverts, with a ghost
+copy of the latest value.
+
+Both the agents and the lines are scalarsets, so Rumur's symmetry reduction
+merges states that differ only by a renaming of agents or of lines. Fields that
+mean nothing in a state (the data of an I line, the owner of an S entry, idle
+tracker fields and empty channel slots) are undefined. Values are only ever
+compared, so every line is stored with its latest value 0, and after a write
+every value of the line is inverted. A counterexample trace therefore shows the
+values of a line flip at each write.
 
 Checked properties:
 
@@ -63,16 +134,40 @@ Checked properties:
 * No deadlock: whenever work is outstanding, a message is in flight or the home
   can act.
 
-What the cut-down model leaves out:
+Configurations
+~~~~~~~~~~~~~~
 
-* At most two requests are outstanding at once, over all agents, so no
-  three-party race is checked.
-* The second address carries no requests. Its misses are modelled by a rule that
-  evicts the first line's entry whenever that line has no live tracker and no
-  waiting request. The SF holds one entry. No request on one line therefore meets
-  an eviction or a request on the other.
-* Agents in S or E send no CleanShared and agents in S or O no MakeUnique. The
-  I/O agent sends reads and partial writes but no full-line writes.
+The size constants at the top of the model select the configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Quick
+     - Full
+     - Effect
+   * - ``BothLines``
+     - false
+     - true
+     - both lines carry requests
+   * - ``MaxOutstanding``
+     - 2
+     - 3
+     - requests in flight at once, over every agent and the I/O agent
+   * - ``EveryRequest``
+     - false
+     - true
+     - CleanShared from S and E, MakeUnique from S and O, and full-line I/O writes
+   * - ``AllOps``
+     - true
+     - true
+     - false keeps only ReadShared, ReadUnique, CleanUnique, WriteBackFull and
+       Evict at the caching agents
+
+Every configuration leaves out the following:
+
+* An agent has at most one request outstanding over both lines, and the I/O
+  agent at most one line operation.
 * A pair vector lists every agent. Because three agents cannot reach a third
   holder with a partner listed, the home may also switch to the vector when it
   adds a second holder.
@@ -81,56 +176,49 @@ What the cut-down model leaves out:
   decides it. A snoop response and its data travel as one message.
 * Freedom from deadlock is checked per state. Livelock is not checked.
 
-Larger configurations are selected by the constants at the top of the model:
-``BothLines`` lets both lines carry requests (the runs below also made the line
-index a scalarset, so that symmetry reduction covers it), ``MaxOutstanding`` sets the
-number of requests in flight and ``AllOps`` = false keeps only ReadShared,
-ReadUnique, CleanUnique, WriteBackFull and Evict at the caching agents. None of
-the configurations below finished within five minutes, so the model is run in
-the one above. They were run with Rumur's default heuristic symmetry reduction
-on a shared machine under heavy load, and the counts are the states explored
-when the run was stopped, with a queue of unexplored states still growing. No
-property failed in the states they explored.
+The quick configuration also leaves out the following:
+
+* At most two requests are outstanding at once, so no three-party race is
+  checked.
+* The second line carries no requests. Its misses are modelled by a rule that
+  evicts the first line's entry whenever that line has no live tracker and no
+  waiting request, so no request on one line meets an eviction or a request on
+  the other.
+* Agents in S or E send no CleanShared and agents in S or O no MakeUnique. The
+  I/O agent sends reads and partial writes but no full-line writes.
+
+The runs below used ``MODEL_THREADS=2``, ``MODEL_TIMEOUT=0`` and
+``MODEL_MEMORY=8192``. The full configuration did not finish. Its run was killed
+from outside after 1,745 s, with 9,680,000 states explored, about 3.4 million
+states queued and the queue still growing. It explored about 5,500 states per
+second. It was not started again, and two configurations that keep three
+outstanding requests were run instead.
 
 .. list-table::
    :header-rows: 1
+   :widths: 30 35 35
 
-   * - Lines with requests
-     - Outstanding
-     - Request types
-     - Threads
-     - Stopped after
-     - States explored
-   * - 2
-     - 3
-     - all
-     - 2
-     - 300 s
-     - over 410,000
-   * - 2
-     - 3
-     - five above
-     - 2
-     - 300 s
-     - 1,220,000
-   * - 2
-     - 3
-     - five above, exhaustive symmetry
-     - 2
-     - 300 s
-     - over 410,000
-   * - 2
-     - 2
-     - all
-     - 2
-     - 300 s
-     - 1,620,000
-   * - 2
-     - 2
-     - five above
-     - 4
-     - 600 s
-     - 3,200,000
+   * - Run
+     - Settings
+     - What it leaves out beyond every configuration
+   * - full
+     - ``MODEL_CONFIG=full``
+     - nothing
+   * - one line, three outstanding
+     - ``MODEL_SET="MaxOutstanding=3 EveryRequest=true"``
+     - requests on the second line, so no request on one line meets an eviction
+       or a request on the other
+   * - both lines, three outstanding, five request types
+     - ``MODEL_SET="BothLines=true MaxOutstanding=3 AllOps=false"``
+     - MakeUnique, WriteCleanFull, CleanShared, CleanInvalid, MakeInvalid and
+       atomics at the caching agents, and full-line I/O writes
+
+The run with both lines and five request types was stopped after 4,070 s, with
+30,700,000 states explored and about 10.3 million still queued, the queue still
+growing. Neither run with requests on both lines finished, so a request on one
+line meeting an eviction or a request on the other is checked only in the states
+that those runs explored. The one-line run checks every request type with three
+requests outstanding.
 
 With the exact-listing rule for CleanUnique removed on purpose, the model
 finds the first design review finding (Comp without data reaches an agent that

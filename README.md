@@ -231,6 +231,10 @@ items, one line each, with the figures.
 - The rule that a granted request completes within S + 2H is checked only in
   `rspo_held_credit`, where H and S are given. The flood retry tests print it as
   unchecked, because their H is measured from the REQ and includes slot waiting.
-- The protocol model is cut down to finish within five minutes, so no request on one
-  line meets an eviction or a request on the other line, and no three-party race is
-  checked (doc/models.rst).
+- The protocol model's full configuration (requests on both lines, three outstanding,
+  every request type) did not finish, and stopped at 9,680,000 states with no error.
+  With three requests outstanding, the run with requests on one line and every request
+  type passes, and the run with requests on both lines and five request types stopped
+  at 30,700,000 states with no error. No finished run has a request on one line meet an
+  eviction or a request on the other, and `make model` runs the quick configuration,
+  two requests outstanding on one line (doc/models.rst).
