@@ -1151,12 +1151,12 @@ Lint, elaboration and models
    * - ``make elab`` in the CI run on commit 6eedc88
      - large, small and pnr builds
      - pass
-   * - ``make model``
-     - protocol and pipeline models (doc/models.rst)
+   * - ``make model`` on commit f84bb9f
+     - protocol model (quick configuration) and pipeline model
      - pass
 
-The commit of the ``make model`` runs is not recorded. Protocol and pipeline models
-lists the runs and what the protocol model leaves out.
+Protocol and pipeline models (doc/models.rst) lists every run with its commit,
+including the larger configurations of the protocol model, and what each leaves out.
 
 Mutants
 -------
