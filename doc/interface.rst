@@ -894,6 +894,45 @@ and is served ahead of every class that is not promoted. Promoted classes are
 served in turn, so a promoted class waits for at most ``NumClasses`` - 1 grants
 (or pipeline entries) of other promoted classes.
 
+Short classes in turn
+~~~~~~~~~~~~~~~~~~~~~
+
+A class is short while it has demand and holds fewer trackers than its
+reservation, and its shortfall is the difference. A tracker is spare when it is
+free and is needed neither for the eviction reserve less the live evictions, nor
+for a grant held that no draining tracker covers, nor for the shortfall of a
+short class. With F free trackers, E the eviction reserve less the live
+evictions, G the grants held (issued to an agent and not yet used, carried by a
+granted request in its slot, or held by the I/O port), D the draining trackers
+and s\ :sub:`c` the shortfall of class c, the spare trackers number
+F - E - max(0, G - D) - (s\ :sub:`0` + s\ :sub:`1` + s\ :sub:`2` + s\ :sub:`3`).
+
+While at least two classes are short and no tracker is spare, the classes are
+served in turn. A class takes part while it is short or while a granted request
+of its class waits in the request slots. The turn passes in class order (0, 1, 2,
+3, then 0 again) to the next class that takes part. A short class keeps the turn
+until it is no longer short, and a class that is not short keeps it until one of
+its granted requests has taken a tracker. While fewer than two classes are short
+or a tracker is spare, no class has the turn and the rules above apply alone. The
+position of the turn is kept while no class has it.
+
+The class whose turn it is is held to the eviction reserve alone. A request or an
+I/O request of that class, granted or not, is given a tracker whenever the free
+trackers left after it cover the eviction reserve less the live evictions, even
+though other classes are still short and even when the tracker backs a grant of
+another class. A grant of that class is issued whenever a free tracker beyond the
+eviction reserve less the live evictions is left for it, or the draining trackers
+outnumber the grants held. The class whose turn it is therefore takes the next
+freed tracker. Meanwhile a granted request of any other class waits in its slot
+without a second RetryAck, and the requests and grants of the other classes keep
+the rules above, in which the class whose turn it is counts as short. Requests
+that need no tracker are not held back.
+
+The turn is decided from the tracker counts and the demand of up to three cycles
+before. A class can therefore take trackers for up to three cycles after its turn
+has ended, and a granted request of another class can wait for up to three cycles
+after no other class has the turn.
+
 Grant bound
 ~~~~~~~~~~~
 
@@ -961,22 +1000,22 @@ RSP_OUT and DAT_OUT traffic and resends within S.
 * An I/O request that holds the grant enters the pipeline within
   H + 2 (K - 1) (H + S) cycles of the grant. The tracker its grant holds frees
   within H, and each other class below its reservation holds it back for at
-  most 2 (H + S) cycles, in which that class receives its reservation.
+  most 2 (H + S) cycles, in which that class receives its reservation. While
+  two or more classes are short this holds because they are served in turn.
 * The I/O slots of one class take the grants of that class in turn, so an I/O
   request of class c that was refused a tracker enters the pipeline within
   J\ :sub:`c` = M (2 G\ :sub:`c` + H + 2 (K - 1) (H + S)) cycles of its
   refusal.
-* The two rules above assume that every other class below its reservation
-  receives it within 2 (H + S) cycles. The reservation rule gives this only to
-  a class that owes grants to agents. When I/O requests of two classes with a
-  reservation wait and neither class holds a tracker, each request needs a free
-  tracker beyond the other class's shortfall, and granted agent resends can
-  take every tracker that frees. J\ :sub:`c` is therefore stated only while at
-  most one class is below its reservation with waiting I/O requests as its only
-  demand.
-* A granted request completes within S + 2 H cycles of its CreditGrant. The
-  tracker its grant holds may still be draining when the grant is sent, and it
-  frees within H.
+* A granted request completes within S + 2 H cycles of its CreditGrant while
+  no other class has the turn. The tracker its grant holds may still be
+  draining when the grant is sent, and it frees within H. If another class has
+  the turn at any time between the CreditGrant and the completion, the request
+  completes within S + 2 H + 2 (K - 1) (H + S) cycles of its CreditGrant,
+  because its class takes part in the turn while the request waits, and at most
+  K - 1 other classes have the turn before it.
+* A class keeps the turn for at most 2 (H + S) cycles. It takes every tracker
+  that frees and every grant that can be issued in its turn, and every tracker
+  and grant held when its turn begins frees or is used within H + S.
 
 An agent that withholds its SNP, RSP_OUT or DAT_OUT credits delays only the
 transactions that must send to it, and the trackers of those transactions stay
