@@ -908,25 +908,30 @@ and s\ :sub:`c` the shortfall of class c, the spare trackers number
 F - E - max(0, G - D) - (s\ :sub:`0` + s\ :sub:`1` + s\ :sub:`2` + s\ :sub:`3`).
 
 While at least two classes are short and no tracker is spare, the classes are
-served in turn. A class takes part while it is short or while a granted request
-of its class waits in the request slots. The turn passes in class order (0, 1, 2,
-3, then 0 again) to the next class that takes part. A short class keeps the turn
-until it is no longer short, and a class that is not short keeps it until one of
-its granted requests has taken a tracker. While fewer than two classes are short
-or a tracker is spare, no class has the turn and the rules above apply alone. The
-position of the turn is kept while no class has it.
+served in turn. A short class takes part while it can use a tracker at once, that
+is, while a request of its class that needs a tracker waits in the request slots
+or an agent that has not given up its turn (see "Grant bound") is owed a grant of
+its class. A class also takes part while a granted request of its class (sent
+with ``granted`` set) waits in the request slots. The turn passes in class order
+(0, 1, 2, 3, then 0 again) to the next class that takes part. A short class keeps
+the turn until it is no longer short or can no longer use a tracker at once, and
+a class that takes part only for a granted request keeps it until one of its
+granted requests has taken a tracker. The turn moves by the same rule while fewer
+than two classes are short or a tracker is spare, but then no class has it and the
+rules above apply alone.
 
-The class whose turn it is is held to the eviction reserve alone. A request or an
-I/O request of that class, granted or not, is given a tracker whenever the free
-trackers left after it cover the eviction reserve less the live evictions, even
-though other classes are still short and even when the tracker backs a grant of
-another class. A grant of that class is issued whenever a free tracker beyond the
-eviction reserve less the live evictions is left for it, or the draining trackers
-outnumber the grants held. The class whose turn it is therefore takes the next
-freed tracker. Meanwhile a granted request of any other class waits in its slot
-without a second RetryAck, and the requests and grants of the other classes keep
-the rules above, in which the class whose turn it is counts as short. Requests
-that need no tracker are not held back.
+While the class whose turn it is is short, it is held to the eviction reserve
+alone. A request or an I/O request of that class is given a tracker whenever the
+free trackers left after it cover the eviction reserve less the live evictions,
+even though other classes are still short and even when the tracker backs a grant
+of another class. A grant of that class is issued whenever a free tracker beyond
+the eviction reserve less the live evictions is left for it, or the draining
+trackers outnumber the grants held. The class whose turn it is therefore takes
+the next freed tracker. Its granted requests need a free tracker beyond the
+eviction reserve less the live evictions, as at any time. Meanwhile a granted
+request of any other class waits in its slot without a second RetryAck, and the
+requests and grants of the other classes keep the rules above, in which the class
+whose turn it is counts as short. Requests that need no tracker are not held back.
 
 The turn is decided from the tracker counts and the demand of up to three cycles
 before. A class can therefore take trackers for up to three cycles after its turn
