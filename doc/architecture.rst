@@ -309,6 +309,29 @@ margins, so this adds one multiplexer to the admission of the I/O slots. Agent
 grants still count, because a granted agent request is resent only after its
 CreditGrant and would otherwise lose the tracker that was held for it.
 
+That rule left a wait without a bound. While two classes are short and every free
+tracker beyond the eviction reserve backs a grant, each short class needs a free
+tracker beyond the shortfall of the other, but a granted request needs only one
+outside the eviction reserve, so every tracker that frees can go to a granted
+resend while the I/O requests of both classes wait. The short classes are
+therefore served in turn, as the specification states. ``nhn_ingress_grant``
+registers, with the margins, a flag per class that is short and can use a tracker
+at once, and a flag that no tracker is spare. The spare count is one carry-save
+sum of the counts, the held grants not backed by draining trackers and every
+shortfall, less one, so the flag is its sign bit. In the next cycle a pointer
+chooses the class with the turn from these flags and from the classes that have a
+granted request idle in a slot, and the choice is registered as one bit per class.
+The margins themselves are formed as before. In the decision, the short class
+with the turn compares the margin of a granted request in place of its own, which
+is a select between two registers on the margin side of the compare, away from
+the need. Granted requests of the other classes are taken out of the offer choice
+for as long as a class has the turn, through the idle term of their slots, which
+is formed from registers. The granted margin counts no held grant, so in a cycle
+in which a granted offer in the register lowers the held grants, the need is one
+short for the class with the turn, and its slots are taken out of the choice in
+the same way for that cycle. The turn follows the counts by up to three cycles,
+which the specification allows.
+
 RetryAcks take turns over the slots. With a fixed order, agents on low slots
 that were refused and sent again at once kept the RetryAck from the others,
 whose grants then stayed unused and held trackers, and the large build's

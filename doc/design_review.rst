@@ -330,3 +330,22 @@ changed.
        U4 still holds for every such agent.
      - ``rspo_held_credit``, ``agent_bound_io_waiting`` and ``retry_fair_prompt``
        in both builds
+   * - U6
+     - I/O reads of two classes with a reservation of one wait, neither class
+       holds a tracker, every free tracker beyond the eviction reserve backs a
+       grant, and agents of a third class hold granted resends. Each read needs
+       a free tracker beyond the shortfall of the other class, while a resend
+       needs only one outside the eviction reserve, so the tracker that frees
+       goes to a resend (``io_reserve_one_free`` on the earlier RTL) and the
+       specification could state J only while one such class waited. This case
+       was read from the logic of the grant rule.
+     - major
+     - While two or more classes are short and no tracker is spare, the short
+       classes are served in turn in class order. The class with the turn meets
+       the eviction reserve alone and takes the next freed tracker, a granted
+       request of another class waits in its slot, and a class with a granted
+       request waiting takes part in the turn, so a granted request completes
+       within S + 2H + 2(K - 1)(H + S) while another class has the turn.
+     - ``io_reserve_one_free``, ``io_reserve_two_classes`` and
+       ``random_io_reserve`` in both builds, and the ``a_grant_turn_*`` checks
+       in every test

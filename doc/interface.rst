@@ -936,7 +936,8 @@ whose turn it is counts as short. Requests that need no tracker are not held bac
 The turn is decided from the tracker counts and the demand of up to three cycles
 before. A class can therefore take trackers for up to three cycles after its turn
 has ended, and a granted request of another class can wait for up to three cycles
-after no other class has the turn.
+after no other class has the turn. A request of the class whose turn it is can
+also wait one cycle while a granted request chosen before it enters the pipeline.
 
 Grant bound
 ~~~~~~~~~~~

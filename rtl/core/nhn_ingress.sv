@@ -75,6 +75,9 @@ module nhn_ingress
   logic        [NumClasses-1:0]                 class_ok_after_grant;
   logic        [NumClasses-1:0]                 others_short;
   logic                                         granted_ok;
+  logic        [NumClasses-1:0]                 granted_wait;
+  logic        [NumClasses-1:0]                 granted_hold;
+  logic        [NumClasses-1:0]                 turn_hold;
   logic        [NumClasses-1:0]                 owed_class;
   logic        [ NumAgents-1:0][NumClasses-1:0] issued;
   logic        [NumClasses-1:0]                 slot_demand;
@@ -219,6 +222,9 @@ module nhn_ingress
       .offer_class_o         (offer_class),
       .offer_fire_o          (offer_fire),
       .slot_demand_o         (slot_demand),
+      .granted_wait_o        (granted_wait),
+      .granted_hold_i        (granted_hold),
+      .turn_hold_i           (turn_hold),
       .evict_drop_o          (evict_drop),
       .evict_class_o         (evict_class),
       .io_wait_o             (io_wait),
@@ -252,6 +258,9 @@ module nhn_ingress
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .slot_demand_i         (slot_demand),
+      .granted_wait_i        (granted_wait),
+      .granted_hold_o        (granted_hold),
+      .turn_hold_o           (turn_hold),
       .offer_take_i          (offer_take),
       .offer_granted_i       (offer_granted),
       .offer_class_i         (offer_class),

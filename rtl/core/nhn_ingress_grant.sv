@@ -8,8 +8,9 @@ module nhn_ingress_grant
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
-    // classes with a request in the slots that needs a tracker
+    // classes with a request in the slots that needs a tracker, or with a granted one
     input  logic        [NumClasses-1:0]                 slot_demand_i,
+    input  logic        [NumClasses-1:0]                 granted_wait_i,
     // offer register toward P0
     input  logic                                         offer_take_i,
     input  logic                                         offer_granted_i,
@@ -45,6 +46,8 @@ module nhn_ingress_grant
     output logic        [NumClasses-1:0]                 class_ok_after_grant_o,
     output logic        [NumClasses-1:0]                 others_short_o,
     output logic                                         granted_ok_o,
+    output logic        [NumClasses-1:0]                 granted_hold_o,
+    output logic        [NumClasses-1:0]                 turn_hold_o,
     output logic        [NumClasses-1:0]                 owed_class_o,
     output logic        [ NumAgents-1:0][NumClasses-1:0] issued_o,
     output agent_mask_t                                  grant_busy_o,
@@ -222,6 +225,77 @@ module nhn_ingress_grant
     end
   end
 
+  // Short classes in turn. The short flags and the spare test are registered with the margins,
+  // and the turn is formed from them in the next cycle and registered again, so that it meets
+  // the decision only as a select between two registered margins. A short class takes part
+  // only while it can use a tracker at once, so that a class whose agent holds back its
+  // RetryAck or CreditGrant does not keep the turn.
+  logic   [NumClasses-1:0] short_class;
+  logic   [NumClasses-1:0] short_ready;
+  logic   [NumClasses-1:0] short_q;
+  logic   [NumClasses-1:0] short_ready_q;
+  logic                    spare_none_q;
+  logic   [NumClasses-1:0] owed_ready;
+  logic   [NumClasses-1:0] turn_part;
+  logic                    turn_on;
+  class_t                  turn_class;
+  class_t                  turn_ptr_q;
+  logic   [NumClasses-1:0] turn_short;
+  logic   [NumClasses-1:0] turn_short_q;
+  logic   [NumClasses-1:0] turn_block;
+  logic   [NumClasses-1:0] turn_block_q;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      short_class[cls] = (shortfall[cls] != '0);
+      short_ready[cls] = short_class[cls] && (slot_demand_i[cls] || owed_ready[cls]);
+    end
+  end
+
+  assign turn_part = short_ready_q | granted_wait_i;
+
+  // first class taking part at or after the turn
+  always_comb begin
+    turn_class = turn_ptr_q;
+    for (int unsigned step = NumClasses; step > 0; step--) begin
+      if (turn_part[turn_ptr_q+class_t'(step-1)]) begin
+        turn_class = turn_ptr_q + class_t'(step - 1);
+      end
+    end
+    turn_on = 1'b0;
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      for (int unsigned other = cls + 1; other < NumClasses; other++) begin
+        turn_on = turn_on | (short_q[cls] && short_q[other]);
+      end
+    end
+    turn_on = turn_on && spare_none_q && (turn_part != '0);
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      turn_short[cls] = turn_on && (turn_class == class_t'(cls)) && short_ready_q[cls];
+      turn_block[cls] = turn_on && (turn_class != class_t'(cls));
+    end
+  end
+
+  // The turn stays with a short class until it is no longer short, and with a class that takes
+  // part for a granted request until one of its granted requests takes a tracker. It moves on
+  // while no class has it too, so that the class served last does not hold it again first.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_ptr_q   <= '0;
+      turn_short_q <= '0;
+      turn_block_q <= '0;
+    end else begin
+      turn_short_q <= turn_short;
+      turn_block_q <= turn_block;
+      if (turn_part != '0) begin
+        if (!short_ready_q[turn_class] && taken_granted_q && (taken_class_q == turn_class)) begin
+          turn_ptr_q <= turn_class + class_t'(1);
+        end else begin
+          turn_ptr_q <= turn_class;
+        end
+      end
+    end
+  end
+
   // The margins are carry-save sums with one carry chain after them. The eviction need is
   // written as the live evictions up to the reserve less the reserve, the registered terms are
   // negated beforehand, and the zero clamp of the held grants that draining trackers do not
@@ -269,6 +343,32 @@ module nhn_ingress_grant
     end
   end
 
+  // Spare trackers after the grants and every shortfall, less one, so that the sign bit tells
+  // that none is spare. The shortfalls are negated as inverses, with their ones in the constant,
+  // and all terms meet in one carry-save tree.
+  margin_t            unbacked_neg;
+  margin_t [7:0]      spare_term;
+  margin_t [1:0]      spare_level[5];
+  margin_t            spare_less;
+
+  assign unbacked_neg = drain_covers ? '0 : (margin_t'(drain_count) - margin_t'(reserved_total));
+
+  always_comb begin
+    spare_term[0] = margin_t'(free_count);
+    spare_term[1] = margin_t'(evict_live);
+    spare_term[2] = free_debit + margin_t'(NumClasses - 1);
+    spare_term[3] = unbacked_neg;
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      spare_term[4+cls] = ~margin_t'(shortfall[cls]);
+    end
+    spare_level[0] = compress(spare_term[0], spare_term[1], spare_term[2]);
+    spare_level[1] = compress(spare_term[3], spare_term[4], spare_term[5]);
+    spare_level[2] = compress(spare_term[6], spare_term[7], spare_level[0][0]);
+    spare_level[3] = compress(spare_level[0][1], spare_level[1][0], spare_level[1][1]);
+    spare_level[4] = compress(spare_level[2][0], spare_level[2][1], spare_level[3][0]);
+    spare_less = add_three(spare_level[4][0], spare_level[4][1], spare_level[3][1]);
+  end
+
   // held grants less draining trackers at or above 1, 0 and -1
   assign unbacked_over[0] = reserved_total > drain_count;
   assign unbacked_over[1] = reserved_total >= drain_count;
@@ -280,10 +380,16 @@ module nhn_ingress_grant
       base_granted_q  <= '0;
       unbacked_over_q <= '0;
       others_short_q  <= '0;
+      short_q         <= '0;
+      short_ready_q   <= '0;
+      spare_none_q    <= 1'b0;
     end else begin
       base_offer_q    <= base_offer;
       base_granted_q  <= free_margin;
       unbacked_over_q <= unbacked_over;
+      short_q         <= short_class;
+      short_ready_q   <= short_ready;
+      spare_none_q    <= spare_less[$bits(margin_t)-1];
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
         others_short_q[cls] <= (others_short[cls] != '0);
       end
@@ -327,14 +433,26 @@ module nhn_ingress_grant
     end
   end
 
+  // The short class whose turn it is meets the eviction reserve alone, so it takes the margin
+  // of a granted request. Both margins are registers, and the select stays off the need side.
+  margin_t [NumClasses-1:0] base_class;
+
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      base_class[cls] = turn_short_q[cls] ? base_granted_q : base_offer_q[cls];
       for (int unsigned extra = 0; extra < 2; extra++) begin
-        offer_ok[extra][cls] = base_offer_q[cls] > need_offer[extra];
+        offer_ok[extra][cls] = base_class[cls] > need_offer[extra];
       end
-      grant_ok[cls] = base_offer_q[cls] >= need_offer[1];
+      grant_ok[cls] = base_class[cls] >= need_offer[1];
     end
   end
+
+  // That margin counts no held grant, so while a granted offer in the register lowers the held
+  // grants the need is one short for it, and its class waits for that cycle. Granted requests
+  // of the other classes wait while a class has the turn.
+  assign turn_hold_o    = turn_short_q & {NumClasses{offer_take_granted && !grant_fire_q
+      && unbacked_over_q[0]}};
+  assign granted_hold_o = turn_block_q;
 
   assign class_ok_o = offer_ok[0];
   assign class_ok_after_grant_o = offer_ok[1];
@@ -410,6 +528,7 @@ module nhn_ingress_grant
             && !stalled[agent];
       end
       agent_ready[cls] = ((grant_gnt[cls] & grant_owed[cls] & grant_rsp_room_i) != '0);
+      owed_ready[cls] = ((grant_owed[cls] & ~stalled) != '0);
       io_first[cls] = io_wait_i[cls] && (!io_last_q[cls] || (grant_owed[cls] == '0));
       grant_has_o[cls] = (agent_ready[cls] || io_first[cls]) && grant_ok[cls];
     end
@@ -538,6 +657,28 @@ module nhn_ingress_grant
   `NHN_ASSERT(a_grant_reserve_held, reserved_total <= count_t'(NumTrackers))
 
   `NHN_ASSERT_NEVER(a_grant_taken_unheld, taken_granted_q && (reserved_q[taken_class_q] == '0))
+
+`ifndef SYNTHESIS
+  margin_t spare_sum;
+
+  always_comb begin
+    spare_sum = margin_t'(free_count) + margin_t'(evict_live) + free_debit - margin_t'(1);
+    if (!drain_covers) begin
+      spare_sum = spare_sum + margin_t'(drain_count) - margin_t'(reserved_total);
+    end
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      spare_sum = spare_sum - margin_t'(shortfall[cls]);
+    end
+  end
+
+  `NHN_ASSERT(a_grant_spare_sum, spare_less == spare_sum)
+`endif
+
+  // the turn
+  `NHN_ASSERT_ONEHOT0(a_grant_turn_one, turn_short_q)
+  `NHN_ASSERT(a_grant_turn_short, (turn_short & ~short_ready_q) == '0)
+  `NHN_ASSERT(a_grant_turn_held, (turn_short_q & turn_block_q) == '0)
+  `NHN_ASSERT(a_grant_turn_two, (turn_block_q == '0) || !$onehot0($past(short_q)))
 
   for (genvar cls = 0; cls < NumClasses; cls++) begin : g_reserve_check
     `NHN_ASSERT(a_grant_reserve_drop,

@@ -36,6 +36,8 @@ module nhn_ingress_slots
     input  logic        [NumClasses-1:0]      class_ok_after_grant_i,
     input  logic        [NumClasses-1:0]      others_short_i,
     input  logic                              granted_ok_i,
+    input  logic        [NumClasses-1:0]      granted_hold_i,
+    input  logic        [NumClasses-1:0]      turn_hold_i,
     input  logic        [NumClasses-1:0]      owed_class_i,
     input  logic        [NumClasses-1:0]      grant_has_i,
     input  logic                              grant_fire_i,
@@ -46,6 +48,7 @@ module nhn_ingress_slots
     output class_t                            offer_class_o,
     output logic                              offer_fire_o,
     output logic        [NumClasses-1:0]      slot_demand_o,
+    output logic        [NumClasses-1:0]      granted_wait_o,
     output logic                              evict_drop_o,
     output class_t                            evict_class_o,
     output logic        [NumClasses-1:0]      io_wait_o,
@@ -173,12 +176,17 @@ module nhn_ingress_slots
   end
 
   always_comb begin
-    slot_demand_o = '0;
-    evict_drop_o  = 1'b0;
-    evict_class_o = '0;
+    slot_demand_o  = '0;
+    granted_wait_o = '0;
+    evict_drop_o   = 1'b0;
+    evict_class_o  = '0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       if (slot_valid_q[slot] && slot_needs_trk[slot] && !slot_bad_q[slot]) begin
         slot_demand_o[slot_req_q[slot].qos] = 1'b1;
+      end
+      if ((slot < AgentSlots) && slot_valid_q[slot] && !slot_wait_q[slot] && !slot_bad_q[slot]
+          && slot_req_q[slot].granted) begin
+        granted_wait_o[slot_req_q[slot].qos] = 1'b1;
       end
       if (slot_evict_done[slot] && !evict_bounce_i && slot_granted[slot]) begin
         evict_drop_o  = 1'b1;
@@ -241,9 +249,18 @@ module nhn_ingress_slots
   // The grant of this cycle comes late and only decides which admission rule a class meets.
   // The offer is therefore chosen both ways, and the grant selects one choice at the registers,
   // so that the grant choice and the offer choice run side by side.
+  // A slot held for the turn is left out of both choices for the cycle. The hold is formed from
+  // registers, so it stays off the admission path.
+  slot_mask_t slot_held;
+
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      slot_idle[slot] = slot_valid_q[slot] && !slot_wait_q[slot] && !slot_offered[slot];
+      slot_held[slot] = (slot_needs_trk[slot] || slot_bounce_q[slot])
+          && (turn_hold_i[slot_req_q[slot].qos]
+              || ((slot < AgentSlots) && slot_req_q[slot].granted
+                  && granted_hold_i[slot_req_q[slot].qos]));
+      slot_idle[slot] = slot_valid_q[slot] && !slot_wait_q[slot] && !slot_offered[slot]
+          && !slot_held[slot];
     end
     for (int unsigned sent = 0; sent < 2; sent++) begin
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
