@@ -316,11 +316,12 @@ outside the eviction reserve, so every tracker that frees can go to a granted
 resend while the I/O requests of both classes wait. The short classes are
 therefore served in turn, as the specification states. ``nhn_ingress_grant``
 registers, with the margins, a flag per class that is short and can use a tracker
-at once, and a flag that no tracker is spare. The spare count is one carry-save
-sum of the counts, the held grants not backed by draining trackers and every
-shortfall, less one, so the flag is its sign bit. In the next cycle a pointer
-chooses the class with the turn from these flags and from the classes that have a
-granted request idle in a slot, and the choice is registered as one bit per class.
+at once, and the shortfall of class 0. The spare trackers are the registered
+margin of class 0 less that shortfall, compared with zero in the next cycle, so
+no further sum of the shortfalls loads the margin cycle. In the same cycle a
+pointer chooses the class with the turn from these flags and from the classes
+that have a granted request idle in a slot, and the choice is registered as one
+bit per class.
 The margins themselves are formed as before. In the decision, the short class
 with the turn compares the margin of a granted request in place of its own, which
 is a select between two registers on the margin side of the compare, away from

@@ -225,16 +225,19 @@ module nhn_ingress_grant
     end
   end
 
-  // Short classes in turn. The short flags and the spare test are registered with the margins,
-  // and the turn is formed from them in the next cycle and registered again, so that it meets
-  // the decision only as a select between two registered margins. A short class takes part
-  // only while it can use a tracker at once, so that a class whose agent holds back its
-  // RetryAck or CreditGrant does not keep the turn.
+  // Short classes in turn. The short flags are registered with the margins, and the turn is
+  // formed from them in the next cycle and registered again, so that it meets the decision
+  // only as a select between two registered margins. The spare trackers are the margin of
+  // class 0 less its own shortfall, taken from registers, which keeps another sum of the
+  // shortfalls off the margin cycle. A short class takes part only while it can use a tracker
+  // at once, so that a class whose agent holds back its RetryAck or CreditGrant does not keep
+  // the turn.
   logic   [NumClasses-1:0] short_class;
   logic   [NumClasses-1:0] short_ready;
   logic   [NumClasses-1:0] short_q;
   logic   [NumClasses-1:0] short_ready_q;
-  logic                    spare_none_q;
+  count_t                  first_short_q;
+  logic                    spare_none;
   logic   [NumClasses-1:0] owed_ready;
   logic   [NumClasses-1:0] turn_part;
   logic                    turn_on;
@@ -247,12 +250,13 @@ module nhn_ingress_grant
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      short_class[cls] = (shortfall[cls] != '0);
+      short_class[cls] = demand[cls] && (short_left[cls] > 0);
       short_ready[cls] = short_class[cls] && (slot_demand_i[cls] || owed_ready[cls]);
     end
   end
 
-  assign turn_part = short_ready_q | granted_wait_i;
+  assign spare_none = (base_offer_q[0] <= margin_t'(first_short_q));
+  assign turn_part  = short_ready_q | granted_wait_i;
 
   // first class taking part at or after the turn
   always_comb begin
@@ -268,7 +272,7 @@ module nhn_ingress_grant
         turn_on = turn_on | (short_q[cls] && short_q[other]);
       end
     end
-    turn_on = turn_on && spare_none_q && (turn_part != '0);
+    turn_on = turn_on && spare_none && (turn_part != '0);
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       turn_short[cls] = turn_on && (turn_class == class_t'(cls)) && short_ready_q[cls];
       turn_block[cls] = turn_on && (turn_class != class_t'(cls));
@@ -343,32 +347,6 @@ module nhn_ingress_grant
     end
   end
 
-  // Spare trackers after the grants and every shortfall, less one, so that the sign bit tells
-  // that none is spare. The shortfalls are negated as inverses, with their ones in the constant,
-  // and all terms meet in one carry-save tree.
-  margin_t            unbacked_neg;
-  margin_t [7:0]      spare_term;
-  margin_t [1:0]      spare_level[5];
-  margin_t            spare_less;
-
-  assign unbacked_neg = drain_covers ? '0 : (margin_t'(drain_count) - margin_t'(reserved_total));
-
-  always_comb begin
-    spare_term[0] = margin_t'(free_count);
-    spare_term[1] = margin_t'(evict_live);
-    spare_term[2] = free_debit + margin_t'(NumClasses - 1);
-    spare_term[3] = unbacked_neg;
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      spare_term[4+cls] = ~margin_t'(shortfall[cls]);
-    end
-    spare_level[0] = compress(spare_term[0], spare_term[1], spare_term[2]);
-    spare_level[1] = compress(spare_term[3], spare_term[4], spare_term[5]);
-    spare_level[2] = compress(spare_term[6], spare_term[7], spare_level[0][0]);
-    spare_level[3] = compress(spare_level[0][1], spare_level[1][0], spare_level[1][1]);
-    spare_level[4] = compress(spare_level[2][0], spare_level[2][1], spare_level[3][0]);
-    spare_less = add_three(spare_level[4][0], spare_level[4][1], spare_level[3][1]);
-  end
-
   // held grants less draining trackers at or above 1, 0 and -1
   assign unbacked_over[0] = reserved_total > drain_count;
   assign unbacked_over[1] = reserved_total >= drain_count;
@@ -382,14 +360,14 @@ module nhn_ingress_grant
       others_short_q  <= '0;
       short_q         <= '0;
       short_ready_q   <= '0;
-      spare_none_q    <= 1'b0;
+      first_short_q   <= '0;
     end else begin
       base_offer_q    <= base_offer;
       base_granted_q  <= free_margin;
       unbacked_over_q <= unbacked_over;
       short_q         <= short_class;
       short_ready_q   <= short_ready;
-      spare_none_q    <= spare_less[$bits(margin_t)-1];
+      first_short_q   <= shortfall[0];
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
         others_short_q[cls] <= (others_short[cls] != '0);
       end
@@ -660,9 +638,10 @@ module nhn_ingress_grant
 
 `ifndef SYNTHESIS
   margin_t spare_sum;
+  margin_t spare_sum_q;
 
   always_comb begin
-    spare_sum = margin_t'(free_count) + margin_t'(evict_live) + free_debit - margin_t'(1);
+    spare_sum = margin_t'(free_count) + margin_t'(evict_live) + free_debit;
     if (!drain_covers) begin
       spare_sum = spare_sum + margin_t'(drain_count) - margin_t'(reserved_total);
     end
@@ -671,7 +650,11 @@ module nhn_ingress_grant
     end
   end
 
-  `NHN_ASSERT(a_grant_spare_sum, spare_less == spare_sum)
+  always_ff @(posedge clk_i) begin
+    spare_sum_q <= spare_sum;
+  end
+
+  `NHN_ASSERT(a_grant_spare, !$past(rst_ni) || (spare_none == (spare_sum_q <= 0)))
 `endif
 
   // the turn
