@@ -924,10 +924,14 @@ While the class whose turn it is is short, it is held to the eviction reserve
 alone. A request or an I/O request of that class is given a tracker whenever the
 free trackers left after it cover the eviction reserve less the live evictions,
 even though other classes are still short and even when the tracker backs a grant
-of another class. A grant of that class is issued whenever a free tracker beyond
-the eviction reserve less the live evictions is left for it, or the draining
-trackers outnumber the grants held. The class whose turn it is therefore takes
-the next freed tracker. Its granted requests need a free tracker beyond the
+of another class. A grant of that class is issued whenever a tracker is free
+beyond the eviction reserve less the live evictions, or the draining trackers
+outnumber the grants held, whatever grants are already held. A grant counts
+toward its class at once, so the turn can pass on before the granted request has
+taken its tracker, and the next class can be granted against the same free
+tracker. Grants issued in turn can therefore outnumber the free trackers, and
+their granted requests wait in their slots until trackers free. The class whose
+turn it is therefore takes the next freed tracker, or a grant for it. Its granted requests need a free tracker beyond the
 eviction reserve less the live evictions, as at any time. Meanwhile a granted
 request of any other class waits in its slot without a second RetryAck, and the
 requests and grants of the other classes keep the rules above, in which the class
