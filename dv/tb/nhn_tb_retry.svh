@@ -47,6 +47,10 @@ class nhn_tb_retry_stats;
   int unsigned class_reserve[NumClasses];
   int unsigned grants_now[NumClasses];
 
+  // CreditGrant cycles of each class over the last TurnLag cycles
+  localparam longint unsigned TurnLag = 3;
+  longint unsigned recent_grants[NumClasses][$];
+
   // CLASS_RESERVE as written over APB, with the lower of the old and new values used until
   // the new one has surely taken effect
   int unsigned reserve_next[NumClasses];
@@ -113,6 +117,7 @@ class nhn_tb_retry_stats;
     end
     foreach (sent_granted[a]) sent_granted[a].delete();
     foreach (live_reqs[a]) live_reqs[a].delete();
+    foreach (recent_grants[c]) recent_grants[c].delete();
     foreach (class_reserve[c]) begin
       class_reserve[c] = ClassReserveDefault;
       aging[c] = nhn_ctrl_pkg::AgingDefault;
@@ -203,6 +208,7 @@ class nhn_tb_retry_stats;
     end
     granted_now[a][c] = 1;
     grants_now[c]++;
+    recent_grants[c].push_back(cycle);
 
     if (cycle - marks[c][$] > span_one[c]) span_one[c] = cycle - marks[c][$];
     if (reserve[c] > 0 && marks[c].size() >= reserve[c] &&
@@ -334,9 +340,12 @@ class nhn_tb_retry_stats;
 
   // While a class owes a grant and holds fewer trackers than its reservation, a grant to
   // another class must leave that shortfall to free trackers beyond the eviction reserve.
-  // Every term is bounded so that the check errs toward passing.
+  // Every term is bounded so that the check errs toward passing. A class that may have been
+  // short within the turn lag may have had the turn, which lets it be granted against the
+  // eviction reserve alone, so its grants are not judged.
   function void check_reserve(longint unsigned cycle);
     int unsigned held_most[NumClasses];
+    int held_least[NumClasses];
     int unsigned owed[NumClasses];
     int unsigned short_least[NumClasses];
     int unsigned certain = 0;
@@ -347,11 +356,16 @@ class nhn_tb_retry_stats;
 
     foreach (held_most[c]) begin
       held_most[c] = 0;
+      held_least[c] = 0;
       owed[c] = 0;
+      while (recent_grants[c].size() > 0 && recent_grants[c][0] + TurnLag < cycle)
+        void'(recent_grants[c].pop_front());
+      held_least[c] -= recent_grants[c].size();
     end
     foreach (owed_since[a, c]) begin
       owed[c] += owed_since[a][c].size();
       held_most[c] += grants[a][c] - resends[a][c];
+      held_least[c] += grants[a][c] - resends[a][c];
     end
     foreach (live_reqs[a]) begin
       int old[$];
@@ -359,7 +373,10 @@ class nhn_tb_retry_stats;
         live_req_t req = live_reqs[a][txn];
         if (req.ended == 0 || cycle < req.ended + EndMargin) held_most[req.qos]++;
         else old.push_back(txn);
-        if (req.ended == 0 && req.trk >= 0 && is_read(req.op)) certain++;
+        if (req.ended == 0 && req.trk >= 0 && is_read(req.op)) begin
+          certain++;
+          held_least[req.qos]++;
+        end
       end
       foreach (old[k]) live_reqs[a].delete(old[k]);
     end
@@ -371,7 +388,7 @@ class nhn_tb_retry_stats;
 
     foreach (grants_now[d]) begin
       int unsigned others = 0;
-      if (grants_now[d] == 0) continue;
+      if (grants_now[d] == 0 || held_least[d] < int'(class_reserve[d])) continue;
       foreach (short_least[c]) if (c != d) others += short_least[c];
       if (others == 0 || free_most >= int'(others)) continue;
       for (int c = 0; c < NumClasses; c++) begin

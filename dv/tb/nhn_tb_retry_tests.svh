@@ -418,34 +418,29 @@ function int unsigned class_grants(bit classes[NumClasses]);
   return total;
 endfunction
 
-// the cycle of the CompAck that agent a sent for tracker trk at or after since, 0 if none
-function longint unsigned ack_of_trk(int a, trk_t trk, longint unsigned since);
-  foreach (env.agents[a].rspi_log[k]) begin
-    rspi_rec_t rec = env.agents[a].rspi_log[k];
-    if (rec.cycle >= since && rec.flit.opcode == RSPI_COMP_ACK && rec.flit.trk == trk)
-      return rec.cycle;
-  end
-  return 0;
-endfunction
-
 // Every tracker outside the eviction reserve is held by class 2 and waits only for its
 // CompAck, and classes 0, 1 and 3 are refused with their default reservation of one unmet.
-// A grant to one short class leaves the other two shortfalls to free trackers, so no class
-// is granted until two pins have freed. The first pin frees in the cycle a new class 2
-// request arrives, and that request must be refused.
+// With three classes short and no tracker spare they are served in turn. The draining
+// trackers outnumber the grants held, so the class whose turn it is is granted at once and
+// the turn passes in class order, and the last short class is granted by the reservation
+// rule. Each class receives exactly one grant, in class order from wherever the turn stood,
+// before any pin frees.
+typedef struct {
+  int qos;
+  longint unsigned cycle;
+} class_grant_t;
+
 task test_retry_reserve_classes();
   int pinner = 2;
   int short_agent[3] = '{3, 1, 0};
-  bit short_classes[NumClasses] = '{1, 1, 0, 1};
+  int short_class[3] = '{0, 1, 3};
   bit every[NumClasses] = '{1, 1, 1, 1};
   int unsigned waited = 0;
   bit all_refused = 0;
-  longint unsigned freed_at;
-  longint unsigned acked;
-  longint unsigned late_sent;
+  class_grant_t order[$];
+  string seen = "";
   nhn_tb_txn pins[$];
   nhn_tb_txn refused[3];
-  nhn_tb_txn late;
   wait_init();
   program_retry(retry_defaults());
 
@@ -454,7 +449,7 @@ task test_retry_reserve_classes();
   // three short classes refused in the same cycle
   for (int k = 0; k < 3; k++)
     refused[k] = issue(short_agent[k], REQ_READ_SHARED, line_at(1600 + k, 43),
-                       class_t'((k == 2) ? 3 : k));
+                       class_t'(short_class[k]));
   while (!all_refused) begin
     if (waited++ > 3000) begin
       fail("the requests of classes 0, 1 and 3 were not all refused");
@@ -465,41 +460,38 @@ task test_retry_reserve_classes();
     foreach (refused[k]) if (!refused[k].retried) all_refused = 0;
   end
   wait_cycles(200);
-  if (class_grants(every) != 0)
-    fail($sformatf("%0d CreditGrants while classes 0, 1 and 3 were short and no tracker beyond the eviction reserve was free",
-                   class_grants(every)));
 
-  // one pin frees as a class 2 request arrives
-  freed_at = now + 10;
-  env.agents[pinner].ack_release[pins[0].trk] = freed_at;
-  late = issue(0, REQ_READ_SHARED, line_at(1610, 43), class_t'(2));
-  late.send_at = freed_at;
-  wait_sent(late);
-  late_sent = late.send_cycle;
-  wait_cycles(200);
-  acked = ack_of_trk(pinner, pins[0].trk, freed_at - 1);
-  $display("RESULT reserve classes: CompAck in cycle %0d, class 2 request in cycle %0d", acked,
-           late_sent);
-  if (acked != late_sent)
-    fail($sformatf("case not reached: CompAck in cycle %0d and class 2 request in cycle %0d",
-                   acked, late_sent));
-  if (!late.retried)
-    fail("a class 2 request that arrived as one tracker freed was accepted while classes 0, 1 and 3 were short");
-  if (class_grants(every) != 0)
-    fail($sformatf("%0d CreditGrants with one tracker beyond the eviction reserve free and classes 0, 1 and 3 short",
+  // one grant per class, in class order
+  for (int k = 0; k < 3; k++) begin
+    int a = short_agent[k];
+    int c = short_class[k];
+    if (retry_stats.grants[a][c] != 1) begin
+      fail($sformatf("class %0d received %0d CreditGrants while every tracker was held, expected one in its turn",
+                     c, retry_stats.grants[a][c]));
+      continue;
+    end
+    order.push_back('{c, retry_stats.last_grant[a][c]});
+  end
+  order.sort(grant) with (grant.cycle);
+  foreach (order[n])
+    seen = {seen, (n == 0) ? "" : ", ", $sformatf("%0d in %0d", order[n].qos, order[n].cycle)};
+  $display("RESULT reserve classes: CreditGrants by class and cycle %s, %0d in all", seen,
+           class_grants(every));
+  if (class_grants(every) != 3)
+    fail($sformatf("%0d CreditGrants while every tracker was held, expected one to each of classes 0, 1 and 3",
                    class_grants(every)));
+  for (int n = 1; n < order.size(); n++) begin
+    int expected = short_class[0];
+    foreach (short_class[k]) if (short_class[k] == order[n-1].qos) expected = short_class[(k + 1) % 3];
+    if (order[n].cycle == order[n-1].cycle || order[n].qos != expected)
+      fail($sformatf("class %0d granted in cycle %0d after class %0d in cycle %0d, expected class %0d next in class order",
+                     order[n].qos, order[n].cycle, order[n-1].qos, order[n-1].cycle, expected));
+  end
 
-  // a second pin frees, then all of them
-  env.agents[pinner].ack_release[pins[1].trk] = now + 1;
-  wait_cycles(300);
-  $display("RESULT reserve classes: CreditGrants of classes 0, 1 and 3 after the second pin freed %0d",
-           class_grants(short_classes));
-  if (class_grants(short_classes) == 0)
-    fail("no CreditGrant of classes 0, 1 or 3 within 300 cycles of the second pin freeing");
+  // the pins free, and each refused request completes with its grant
   env.agents[pinner].hold_ack = 0;
   foreach (pins[k]) wait_done(pins[k]);
   foreach (refused[k]) wait_done(refused[k]);
-  wait_done(late);
   wait_quiet(20000);
   foreach (refused[k])
     if (!refused[k].granted) fail($sformatf("class %0d request completed without a grant", refused[k].qos));
