@@ -46,9 +46,20 @@
     endfunction
 
     // An I/O read counts as waiting without a tracker from this many cycles after its AR
-    // handshake until 6 cycles before its memory AR. An unloaded read reaches its memory AR
-    // well inside this time, so a read that is still waiting has been refused a tracker.
-    localparam int unsigned IoRefusedAfter = 64;
+    // handshake until 6 cycles before its memory AR. By then its line operation waits in a
+    // request slot, which gives its class demand, or has been refused. With the
+    // served-in-turn rule a short class waits only until the next tracker frees, so a longer
+    // allowance would miss most of its waits.
+    localparam int unsigned IoRefusedAfter = 16;
+
+    // whether an agent holds a granted request in its slot that has not taken a tracker
+    function bit reserve_granted_held();
+      foreach (flood_txns[k]) begin
+        nhn_tb_txn txn = flood_txns[k];
+        if (txn.granted && txn.sent && !txn.done && ar_cycle(txn.line) == 0) return 1;
+      end
+      return 0;
+    endfunction
 
     function void reserve_io_cycle();
       foreach (reserve_open[k]) begin
@@ -120,19 +131,21 @@
     // a fixed memory latency. random_io_reserve floods classes 0 and 3 against reads mixed
     // with full-line and partial writes, with random reservations, aging thresholds and memory
     // latency and with the agents' RSP_OUT busy 30% of cycles. Each I/O read must reach its
-    // memory AR within J of its class. The specification states J only while at most one
-    // class is short with I/O requests as its only demand, so these tests hold the design to
-    // J in exactly the case that it leaves open.
+    // memory AR within J of its class, also while reads of both classes wait and agents hold
+    // granted requests, the case in which granted resends could take every tracker that frees.
+    // The case counts as reached once both classes have waited while an agent held a granted
+    // request in its slot.
     task test_io_reserve_two_classes(string name, bit mixed);
       bit agent_classes[NumClasses] = '{mixed, 0, 0, 1};
       retry_cfg_t cfg = retry_defaults();
       int unsigned need = IoReqCredits;
       int unsigned least_cycles = mixed ? 12000 : 4000;
-      int unsigned most_cycles = 120000;
+      int unsigned most_cycles = 40000;
       int unsigned flood_cycles = 0;
       longint unsigned both_online = 0;
       int unsigned grants_while_both = 0;
       int unsigned resends_while_both = 0;
+      int unsigned held_while_both = 0;
       longint unsigned both_total = 0;
       longint unsigned both_longest = 0;
       bit stuck = 0;
@@ -198,6 +211,7 @@
           both_online++;
           grants_while_both += class_grants(agent_classes) - grants_before;
           resends_while_both += agent_resend_total(agent_classes) - resends_before;
+          if (reserve_granted_held()) held_while_both++;
         end
         foreach (reserve_open[k]) begin
           nhn_tb_io_burst burst = reserve_open[k];
@@ -208,7 +222,7 @@
           if (flood_cycles < least_cycles || burst == null || !burst.accepted) continue;
           if (now - burst.accept_cycle > 2 * reserve_io_bound(reserve_io_class[k])) stuck = 1;
         end
-        if (resends_while_both < 4) served = 0;
+        if (held_while_both < 4) served = 0;
         if (served || stuck) break;
       end
       if (stuck) ended = "an I/O burst waited twice the bound";
@@ -251,13 +265,14 @@
         end
       end
       $display(
-          "RESULT %s both classes waiting %0d cycles (%0d seen during the flood), longest %0d, agent CreditGrants %0d and granted resends %0d in those cycles",
-          name, both_total, both_online, both_longest, grants_while_both, resends_while_both);
+          "RESULT %s both classes waiting %0d cycles (%0d seen during the flood), longest %0d, agent CreditGrants %0d, granted resends %0d and cycles with a granted request held %0d in those cycles",
+          name, both_total, both_online, both_longest, grants_while_both, resends_while_both,
+          held_while_both);
       if (both_total == 0)
         fail($sformatf("%s: case not reached: I/O reads of classes 1 and 2 never waited together",
                        name));
-      if (resends_while_both == 0)
-        fail($sformatf("%s: case not reached: no granted agent resend while both classes waited",
+      if (held_while_both == 0)
+        fail($sformatf("%s: case not reached: no agent held a granted request while both classes waited",
                        name));
 
       // each read against J of its class, from its AR handshake, which precedes its refusal
