@@ -49,7 +49,8 @@ for the proofs only.
   when the owner answers with a miss.
 - Four QoS classes with round robin, aging and class reservations that bind only under
   demand. A request that cannot take a tracker gets RetryAck, and its retry is granted
-  later by CreditGrant, so no requester spins.
+  later by CreditGrant, so no requester spins. While two or more classes are short of
+  their reservation and no tracker is spare, the short classes are served in turn.
 - Protocol-error detection at every input channel (undefined opcode, misaligned
   atomic, flit without credit, response or data naming an idle tracker or an agent not
   snooped, unexpected CompAck, memory read and write errors). A bad request gets an
@@ -170,15 +171,16 @@ The other checks of a release have these results.
 ## Release status
 
 Release 1.0 is declared only when every unit is built, both builds meet timing in `make
-synth`, `make pnr` passes, and the known issues hold no data corruption or hang. Every
-unit is built, and both builds meet timing in `make synth` at commit 4884063, the
-shipped RTL. These are missing:
+synth` with the wire allowance, `make pnr` passes for every unit on the shipped RTL,
+`make gls` and `make gls-x` pass on its netlist, and the known issues hold no data
+corruption or hang. Every unit is built, and every unit passes `make pnr`. These are
+missing:
 
-- `make pnr` passes for nine units. nhn_req_pipe has no routed layout (doc/results.rst,
-  Layout).
-- The known issues hold one wait that no bound is shown for: I/O requests of two
-  reserved classes that may lose every freed tracker to granted agent resends, read
-  from the logic and not seen in simulation.
+- The large build fails setup by 316.0 ps in `make synth` with the 350 ps wire
+  allowance (commit b8a1a58). The small build meets it (doc/results.rst, Wire
+  allowance).
+- The large build has not been synthesized with the served-in-turn ingress, and
+  `make gls` and `make gls-x` have not been run on a netlist that holds it.
 
 ## Known issues
 
@@ -192,11 +194,10 @@ items, one line each, with the figures.
   nhn_ingress_slots. The allowance is the largest loss of worst slack from floorplan to
   routed layout among the units, and single paths lost up to 715 ps (doc/results.rst,
   Wire allowance). Only the units of the pnr build are laid out.
-- While I/O requests of two reserved classes both wait with no tracker of their
-  classes, granted agent resends can take every tracker that frees, so the
-  specification's I/O bound J holds only while at most one such class waits. This was
-  read from the logic. `io_reserve_two_classes` and `random_io_reserve` build the case
-  and have not seen it.
+- In the large build `io_reserve_two_classes` and `random_io_reserve` fail because they
+  do not reach their case. Under the served-in-turn rule the I/O reads of two reserved
+  classes never wait together while an agent holds a granted request. The small build
+  reaches the case and passes both.
 - The specification gives the I/O port no line rate under load. One page-long INCR
   burst holds the line operations of every later burst in its direction, so the random
   I/O tests check only that a burst completes at least every 40,000 cycles. A loss of
@@ -237,9 +238,11 @@ items, one line each, with the figures.
   responses or run long bursts raise the grant bound far above the waits it judges. It
   states no bound for a wait in which the agent stalled its RSP_OUT traffic, and it
   does not see the I/O port's own grant waits.
-- The rule that a granted request completes within S + 2H is checked only in
-  `rspo_held_credit`, where H and S are given. The flood retry tests print it as
-  unchecked, because their H is measured from the REQ and includes slot waiting.
+- The rule that a granted request completes within S + 2H, or S + 2H + 2(K-1)(H+S)
+  while another class has the turn, is checked in `rspo_held_credit`,
+  `io_reserve_two_classes` and `io_reserve_one_free`, where H and S are known. The flood
+  retry tests print it as unchecked, because their H is measured from the REQ and
+  includes slot waiting.
 - The protocol model's full configuration (requests on both lines, three outstanding,
   every request type) did not finish, and stopped at 9,680,000 states with no error.
   With three requests outstanding, the run with requests on one line and every request
