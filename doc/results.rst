@@ -449,6 +449,28 @@ the ``req_flit_i`` input, those into u_trackers at a buffer count of nhn_rsp_in,
 those into u_data_path/u_atomic and u_mem_port at the same stage valid register of
 nhn_req_pipe.
 
+The small build of commit 65550f5, which holds the served-in-turn ingress, meets setup
+with the allowance. Its worst register-to-register path (+88.6 ps, 43 cells) runs from
+the request valid register of nhn_ingress_slots through the grant choice into the offer
+class register, and no endpoint fails. It took 8.5 minutes at a load average of 20 to 30.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure (``make synth``, small, 65550f5, 350 ps allowance)
+     - Result
+   * - Standard cells
+     - 206,225
+   * - Standard-cell area
+     - 27,051.2 um^2
+   * - SF bits per tracked line (netlist macros)
+     - 39.00
+   * - Worst register-to-register slack
+     - +88.6 ps
+   * - Failing endpoints, total negative slack
+     - 0, 0 ps
+
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -692,7 +714,13 @@ Routed units
 Every unit passes ``make pnr`` with the floorplan above (``make pnr PNR_UNITS=<unit>``).
 The nine below were laid out first, and nhn_req_pipe is given on its own (see
 nhn_req_pipe). For each of the nine the logic that synthesis reads is the shipped RTL, because the later
-commits change only invariants, checks and other units. nhn_data_path was laid out on
+commits change only invariants, checks and other units, with one exception. The
+round-robin arbiter (nhn_rr_arb) later lost a term that set its mask to all ones after
+a grant of the top request. The empty mask that it replaced grants the same way, and a
+k-induction miter of the two versions in SymbiYosys proved every output equal for
+widths 1 to 72, so the layouts stand for the shipped logic. The miter was not kept.
+nhn_ingress was laid out on a tree whose ingress, arbiter and package sources are those
+of commit 65550f5. nhn_data_path was laid out on
 commit 86ed8c8 with the flow settings of commit a9a2459, which time its inputs for hold
 from a clock 200 ps late (see below).
 
@@ -719,7 +747,7 @@ from a clock 200 ps late (see below).
      - 913ac3b
      - 86ed8c8
      - 86ed8c8, flow of a9a2459
-     - 4884063
+     - 65550f5
    * - Load average
      - 6 to 10
      - 6 to 10
@@ -729,7 +757,7 @@ from a clock 200 ps late (see below).
      - 15 to 30
      - 5 to 16
      - 5 to 16
-     - 10 to 16
+     - 20 to 30
    * - Standard cells
      - 2,414
      - 677
@@ -739,7 +767,7 @@ from a clock 200 ps late (see below).
      - 7,199
      - 33,914
      - 33,308
-     - 8,946
+     - 8,903
    * - Standard-cell area
      - 312.4 um^2
      - 96.2 um^2
@@ -749,7 +777,7 @@ from a clock 200 ps late (see below).
      - 868.6 um^2
      - 4,457.7 um^2
      - 4,801.7 um^2
-     - 1,211.1 um^2
+     - 1,202.6 um^2
    * - Core area
      - 917.7 um^2
      - 310.8 um^2
@@ -759,7 +787,7 @@ from a clock 200 ps late (see below).
      - 2,729.5 um^2
      - 13,379.1 um^2
      - 15,857.8 um^2
-     - 3,793.0 um^2
+     - 3,730.0 um^2
    * - Die area
      - 1,049.6 um^2
      - 391.5 um^2
@@ -769,7 +797,7 @@ from a clock 200 ps late (see below).
      - 2,962.4 um^2
      - 13,887.7 um^2
      - 16,407.6 um^2
-     - 4,054.6 um^2
+     - 3,992.6 um^2
    * - Utilization
      - 34.0%
      - 31.0%
@@ -779,7 +807,7 @@ from a clock 200 ps late (see below).
      - 31.8%
      - 33.3%
      - 30.3%
-     - 31.9%
+     - 32.2%
    * - Nets routed, unrouted
      - 3,080, 0
      - 799, 0
@@ -789,7 +817,7 @@ from a clock 200 ps late (see below).
      - 8,096, 0
      - 34,878, 0
      - 34,061, 0
-     - 9,797, 0
+     - 9,775, 0
    * - Router DRC violations
      - 0
      - 0
@@ -809,7 +837,7 @@ from a clock 200 ps late (see below).
      - 284.3 ps
      - 748.2 ps
      - 335.0 ps
-     - 80.2 ps
+     - 52.9 ps
    * - Worst hold slack, WC
      - 11.6 ps
      - 20.2 ps
@@ -819,7 +847,7 @@ from a clock 200 ps late (see below).
      - 23.4 ps
      - 36.5 ps
      - 82.8 ps
-     - 23.9 ps
+     - 27.1 ps
    * - Worst setup slack, BC
      - 845.6 ps
      - 1,300.3 ps
@@ -829,7 +857,7 @@ from a clock 200 ps late (see below).
      - 613.9 ps
      - 1,158.0 ps
      - 707.4 ps
-     - 520.3 ps
+     - 507.6 ps
    * - Worst hold slack, BC
      - 29.1 ps
      - 38.4 ps
@@ -839,7 +867,7 @@ from a clock 200 ps late (see below).
      - 36.0 ps
      - 36.2 ps
      - 36.6 ps
-     - 36.1 ps
+     - 37.1 ps
 
 nhn_trackers took 88 minutes of detailed routing, and its five passes ended with 2,452,
 404, 281, 1 and 0 violations, with the router at 3.4 GB at its peak. nhn_io_port took
@@ -847,8 +875,9 @@ nhn_trackers took 88 minutes of detailed routing, and its five passes ended with
 its peak, and its passes ended with 6,186, 488, 245, 1 and 0 violations.
 nhn_data_path took 2 h 49 min in all, 34 minutes of which it was held at the start of
 detailed routing to leave memory to another layout, and its passes ended with 6,732, 633, 259, 6 and 0
-violations, with the router at 13.0 GB at its peak. nhn_ingress took 56 minutes in all,
-and its passes ended with 2,221, 304, 168, 5 and 0 violations.
+violations, with the router at 13.0 GB at its peak. nhn_ingress, laid out again with
+the served-in-turn rule, took 44 minutes in all, and its passes ended with 2,049, 243,
+107, 1 and 0 violations.
 
 nhn_data_path has a core of about 126 um on a side, sized for its 2,103 ports, and at
 the fast corner its clock tree reaches the registers about 238 ps after the clock port.

@@ -159,6 +159,7 @@ The other checks of a release have these results.
 | SF bits per tracked line, netlist macros | `make synth` | 4884063 | 39.00 in both builds |
 | setup at 450 MHz before placement, no wire allowance | `make synth` | 4884063 | both builds pass, large with +34.0 ps and small with +443.3 ps to spare |
 | setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | b8a1a58 | large fails by -316.0 ps at 10,366 endpoints |
+| setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | 65550f5 | small passes, +88.6 ps register to register, large not run |
 | layout of the pnr build, unit by unit | `make pnr` | 208a20a, 913ac3b, 86ed8c8, a9a2459, 4884063, b8a1a58 | 10 of 10 units routed with no DRC violation and no negative slack at WC and BC |
 | netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 4884063 | pass |
 | lint of the large, small, formal and pnr builds | `make lint` | 4884063 | pass |
