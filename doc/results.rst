@@ -973,10 +973,10 @@ and credit output, so the check can fail.
      - Netlist
      - Result
    * - ``make gls`` (``smoke``, seed 1)
-     - commit 4884063, 90,544 cells
+     - commit 5179322, 90,648 cells
      - pass
    * - ``make gls-x``
-     - commit 4884063, 90,544 cells
+     - commit 5179322, 90,648 cells
      - pass
    * - ``make gls`` (``smoke``, seed 1) with the platform's flop models
      - commit 913ac3b, 90,064 cells

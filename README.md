@@ -161,7 +161,7 @@ The other checks of a release have these results.
 | setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | b8a1a58 | large fails by -316.0 ps at 10,366 endpoints |
 | setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | 65550f5 | small passes, +88.6 ps register to register, large not run |
 | layout of the pnr build, unit by unit | `make pnr` | 208a20a, 913ac3b, 86ed8c8, a9a2459, 4884063, b8a1a58 | 10 of 10 units routed with no DRC violation and no negative slack at WC and BC |
-| netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 4884063 | pass |
+| netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 5179322 | pass |
 | lint of the large, small, formal and pnr builds | `make lint` | 4884063 | pass |
 | CI, three jobs | `.ci/run` | 4884063 | pass in 2,285 s under load, with 322 of 322 tests, 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
 | random tests, 20 seeds | `make regress` | be8ea88 | 640 of 640 runs (the list then had 32 random tests, and now has 34) |
@@ -180,8 +180,8 @@ missing:
 - The large build fails setup by 316.0 ps in `make synth` with the 350 ps wire
   allowance (commit b8a1a58). The small build meets it (doc/results.rst, Wire
   allowance).
-- The large build has not been synthesized with the served-in-turn ingress, and
-  `make gls` and `make gls-x` have not been run on a netlist that holds it.
+- The large build has not been timed with the served-in-turn ingress and the wire
+  allowance.
 
 ## Known issues
 
