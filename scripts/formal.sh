@@ -13,7 +13,15 @@ out=$BUILD_DIR/formal
 mkdir -p "$out"
 status=0
 
-tools=("$SBY" yosys yices-smt2 bitwuzla)
+# "none" runs no sby task, only the Verilator runs
+[[ $TASKS == none ]] && TASKS=""
+if [[ -z $TASKS && $RUN_SIM != yes ]]; then
+  echo "FAIL formal: FORMAL_TASKS=none with FORMAL_SIM=no leaves nothing to run"
+  exit 1
+fi
+
+tools=()
+[[ -n $TASKS ]] && tools+=("$SBY" yosys yices-smt2 bitwuzla)
 [[ $RUN_SIM == yes ]] && tools+=("$VERILATOR")
 for tool in "${tools[@]}"; do
   command -v "$tool" >/dev/null || {

@@ -100,7 +100,7 @@ All units of the requirements are built.
 | `make elab` | Yosys elaboration of the large, small and pnr builds: no latch, loop, undriven or multiply driven net |
 | `make regress` | the random tests of both builds (names starting with `random`, at the top and in the unit benches, and `long_reset`) on 20 seeds each from seed 101 (`REGRESS_SEEDS`, `REGRESS_FIRST`), with `JOBS` runs at a time, in build/regress; prints one line per test with its failing seeds, then each failing run with its first error, the totals and the wall time, and keeps them in build/regress/summary.txt (not part of CI) |
 | `make coverage` | merges the coverage data of the last full `make test` (running the test plan first if there is none for the current source), and reports the RTL's lines and branches per file against a goal of 90% and every cover point |
-| `make formal` | SymbiYosys bounded proof of the properties, progress properties and invariants to 18 cycles on the formal build with the I/O master sending, and the same checks as concurrent assertions in a random Verilator run of the proof harness |
+| `make formal` | SymbiYosys bounded proof of the properties, progress properties and invariants to 18 cycles on the formal build with the I/O master sending, and the same checks as concurrent assertions in a random Verilator run of the proof harness. `FORMAL_TASKS` names other sby tasks to run in place of `bmc`, and `FORMAL_TASKS=none` runs no sby task, only the Verilator runs |
 | `make formal-deep` | the cover tasks of the proof harness and the proof of the properties to 32 cycles with bitwuzla, which take too long for CI (not part of CI) |
 | `make formal-prove` | k-induction of one active tracker per line with the invariants; it fails its induction step (not part of CI) |
 | `make formal-one-active` | k-induction of one active tracker per line on the request pipeline and the trackers alone, and of the two input rules it assumes on the units that drive them (not part of CI) |
