@@ -346,6 +346,7 @@ changed.
        request of another class waits in its slot, and a class with a granted
        request waiting takes part in the turn, so a granted request completes
        within S + 2H + 2(K - 1)(H + S) while another class has the turn.
-     - ``io_reserve_one_free``, ``io_reserve_two_classes`` and
-       ``random_io_reserve`` in both builds, and the ``a_grant_turn_*`` checks
-       in every test
+     - ``io_reserve_one_free`` in both builds, ``io_reserve_two_classes`` and
+       ``random_io_reserve`` in the small build (in the large build they do not
+       reach their case, a known issue), and the ``a_grant_turn_*`` checks in
+       every test
