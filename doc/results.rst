@@ -1221,7 +1221,8 @@ every proof run with its commit and time. The current results are these:
        the Verilator runs of the proof harness for two seeds
    * - ``make formal-deep``
      - the chain cover task passes, the cover task was stopped unfinished, and the
-       proof to 32 cycles passed steps 0 to 26 and was stopped in step 27, so it
+       proof to 32 cycles passed steps 0 to 28 on commit b8a1a58 (two runs, the second
+       skipping the steps the first had checked) and was stopped in step 29, so it
        fails
    * - ``make formal-prove`` (k = 4)
      - fail on commit 753c0aa, because the base case passes and the induction step

@@ -594,6 +594,14 @@ and I/O rows.
      - fail, not finished, steps 0 to 26 passed, then stopped in step 27
      - 70 min for steps 0 to 26 after 7 min of front end, and 9 min of step 27
        (38 min of CPU time in all), run with sby on its own
+   * - ``deep`` task on commit b8a1a58, in two runs, the second with sby's ``skip 26``
+       so that it checks the assertions from step 26 on
+     - ``make formal-deep`` (``FORMAL_TASKS=deep``), then sby
+     - 32 cycles from reset
+     - fail, not finished, steps 0 to 25 passed in the first run and steps 26 to 28 in
+       the second, which was still in step 29 when it was stopped
+     - 45 min 46 s for steps 0 to 25, then 1 h 27 min for step 26, 21 min for step 27
+       and 19 min for step 28, at a load average of 20 to 30
    * - ``prove`` task, k = 4, on commit 753c0aa
      - ``make formal-prove``
      - unbounded
@@ -609,9 +617,10 @@ and I/O rows.
 
 Inclusion, one active tracker per line, the absence of error reports and the
 fairness of the harness are proved from reset to 18 cycles with the invariants, and to
-27 cycles (steps 0 to 26) without them. That covers the steps at which ``snoop_done``
-and ``chain_done`` are first reached (23) but not those of ``back_invalidation`` (27)
-and ``atomic_done`` (28), and the depth of 32 cycles was not reached. The ``deep`` task
+29 cycles (steps 0 to 28, commit b8a1a58) without them. That covers the steps at which
+``snoop_done`` and ``chain_done`` are first reached (23), ``back_invalidation`` (27) and
+``atomic_done`` (28), the deepest cover event, but the depth of 32 cycles was not
+reached. The paragraph below describes the earlier run to 27 cycles. The ``deep`` task
 ran under a load average of 31 to 38 up to about step 22 and of 14 to 20 after it. Steps 0 to
 12 took 5 min together and steps 13 to 18 between 24 s and 95 s each. The later steps
 took the times below, and step 27 was stopped after 8 min 46 s.
