@@ -985,43 +985,43 @@ and credit output, so the check can fail.
 Continuous integration
 ----------------------
 
-``.ci/run`` was run with ``env -i PATH=$PATH HOME=$(mktemp -d) CI=true CI_JOBS=3 bash
-.ci/run`` on a fresh clone of commit 4884063, with three jobs, beside two layouts, two
-syntheses, a gate-level run and the helpers' test runs (a load average of about 10 to 16
-on eight cores). The run passed in 2,285 s, about 38 minutes, and ``build/`` peaked at
-about 1,420 MB. No run on an idle machine or on two cores was measured.
+``.ci/run`` was run with ``env -i PATH=$PATH HOME=$(mktemp -d) CI=true CI_JOBS=4 bash
+.ci/run`` on a fresh clone of commit 65550f5, with four jobs, beside a synthesis, a
+gate-level run and two proof runs (a load average of about 7 to 14 on eight cores). The
+run passed in 1,114 s, about 19 minutes, including the install of ccache, and ``build/``
+peaked at about 1,422 MB. The two failing tests are listed known issues. No run on an
+idle machine or on two cores was measured.
 
 .. list-table::
    :header-rows: 1
    :widths: 60 20 20
 
-   * - Step (``.ci/run``, 4884063)
+   * - Step (``.ci/run``, 65550f5)
      - Wall-clock
      - CPU
    * - ``make lint``
-     - 54 s
-     - 76 s
+     - 32 s
+     - 44 s
    * - ``make elab``
-     - 55 s
-     - 70 s
-   * - ``make test`` (322 tests, all pass)
-     - 1,171 s
-     - 3,155 s
-   * - ``make coverage`` (100% of 2,565 lines and 2,082 branches, 11 of 11 cover
+     - 33 s
+     - 38 s
+   * - ``make test`` (324 tests, 322 pass, the 2 failures known issues)
+     - 679 s
+     - 1,912 s
+   * - ``make coverage`` (100% of 2,619 lines and 2,103 branches, 11 of 11 cover
        points)
-     - 18 s
-     - 17 s
+     - 8 s
+     - 8 s
    * - ``make mutants`` (40 CI rows, all killed)
-     - 535 s
-     - 1,402 s
+     - 167 s
+     - 1,002 s
    * - ``make formal``
-     - 452 s
-     - 530 s
+     - 188 s
+     - 249 s
 
-The run used about 87 minutes of CPU time, so on two cores it would take longer than
-the half-hour aim. The ``bmc`` task of the formal step took 451 s with bitwuzla. In the
-mutants step M21 took 46 s, M27 97 s and M23 343 s. The run before it, on commit
-6eedc88 with four jobs at a load average of 3 to 9, passed its 319 tests in 1,302 s.
+The run used about 54 minutes of CPU time, so on two cores it would take at least 27
+minutes. The run before it, on commit 4884063 with three jobs at a load average of about
+10 to 16, passed in 2,285 s.
 
 Mutant builds
 ~~~~~~~~~~~~~

@@ -162,10 +162,10 @@ The other checks of a release have these results.
 | setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | 65550f5 | small passes, +88.6 ps register to register, large not run |
 | layout of the pnr build, unit by unit | `make pnr` | 208a20a, 913ac3b, 86ed8c8, a9a2459, 4884063, b8a1a58 | 10 of 10 units routed with no DRC violation and no negative slack at WC and BC |
 | netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 5179322 | pass |
-| lint of the large, small, formal and pnr builds | `make lint` | 4884063 | pass |
-| CI, three jobs | `.ci/run` | 4884063 | pass in 2,285 s under load, with 322 of 322 tests, 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
+| lint of the large, small, formal and pnr builds | `make lint` | 65550f5 | pass |
+| CI, four jobs | `.ci/run` | 65550f5 | pass in 1,114 s at a load average of 7 to 14, with 322 of 324 tests (the two failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
 | random tests, 20 seeds | `make regress` | be8ea88 | 640 of 640 runs (the list then had 32 random tests, and now has 34) |
-| bounded proof to 18 cycles and proof harness in Verilator | `make formal` | 4884063 | pass |
+| bounded proof to 18 cycles and proof harness in Verilator | `make formal` | 65550f5 | pass |
 | k-induction of one active tracker per line | `make formal-prove` | 753c0aa | fails its induction step on `i_buffer_steps` |
 | k-induction of one active tracker per line on the pipeline and trackers | `make formal-one-active` | e307b74 | pass in 46 s, for trackers that were not refused |
 
@@ -231,10 +231,9 @@ items, one line each, with the figures.
 - At the fast corner (BC), OpenSTA reports that the timing arcs of the XOR and XNOR
   cells of the platform's FF library are not found in the SS library cells (STA-1111),
   so the fast-corner delays of those cells are in doubt.
-- `.ci/run` took 38 minutes with three jobs on a loaded machine and 22 minutes with four
-  at a lower load, using about 80 to 90 minutes of CPU time, so on two cores it would
-  take longer than the half-hour aim. No run on an idle machine or on two cores was
-  measured.
+- `.ci/run` took 19 minutes with four jobs at a load average of 7 to 14 and about 54
+  minutes of CPU time, so on two cores it would take at least 27 minutes, close to the
+  half-hour aim. No run on an idle machine or on two cores was measured.
 - The retry monitor measures H and S at the ports from above, so tests that hold
   responses or run long bursts raise the grant bound far above the waits it judges. It
   states no bound for a wait in which the agent stalled its RSP_OUT traffic, and it
