@@ -449,6 +449,19 @@ the ``req_flit_i`` input, those into u_trackers at a buffer count of nhn_rsp_in,
 those into u_data_path/u_atomic and u_mem_port at the same stage valid register of
 nhn_req_pipe.
 
+The large build of commit 65550f5, which holds the served-in-turn ingress, fails setup
+with the allowance by -359.3 ps (TNS -1,715,541.3 ps) at 10,979 endpoints, with 649,783
+cells and 52,358 added buffers. Its worst register-to-register slack is -302.2 ps. The
+worst paths run from the ``req_flit_i`` input into the grant reservation counts of
+nhn_ingress_grant (-359.3 ps, 36 cells, 907 endpoints), from a stage valid register of
+nhn_req_pipe through nhn_trackers into the class masks of nhn_ingress_slots (-302.2 ps,
+53 cells, 328 endpoints) and from a tracker entry's phase register through the snoop
+arbiter into nhn_snoop (-292.2 ps, 54 cells, 8,736 endpoints). The data path's atomic
+unit (-67.3 ps), nhn_trackers (-171.2 ps) and nhn_mem_port (-18.6 ps) fail as at
+b8a1a58. The served-in-turn rule costs the input path into the grant counts about 69 ps
+against b8a1a58. The synthesis took 24 minutes and the timing about 10 minutes, at a
+load average of 5 to 14.
+
 The small build of commit 65550f5, which holds the served-in-turn ingress, meets setup
 with the allowance. Its worst register-to-register path (+88.6 ps, 43 cells) runs from
 the request valid register of nhn_ingress_slots through the grant choice into the offer

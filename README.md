@@ -159,7 +159,7 @@ The other checks of a release have these results.
 | SF bits per tracked line, netlist macros | `make synth` | 4884063 | 39.00 in both builds |
 | setup at 450 MHz before placement, no wire allowance | `make synth` | 4884063 | both builds pass, large with +34.0 ps and small with +443.3 ps to spare |
 | setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | b8a1a58 | large fails by -316.0 ps at 10,366 endpoints |
-| setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | 65550f5 | small passes, +88.6 ps register to register, large not run |
+| setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | 65550f5 | large fails by -359.3 ps at 10,979 endpoints (-302.2 ps register to register), small passes with +88.6 ps register to register |
 | layout of the pnr build, unit by unit | `make pnr` | 208a20a, 913ac3b, 86ed8c8, a9a2459, 4884063, b8a1a58 | 10 of 10 units routed with no DRC violation and no negative slack at WC and BC |
 | netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 5179322 | pass |
 | lint of the large, small, formal and pnr builds | `make lint` | 65550f5 | pass |
@@ -177,11 +177,9 @@ synth` with the wire allowance, `make pnr` passes for every unit on the shipped 
 corruption or hang. Every unit is built, and every unit passes `make pnr`. These are
 missing:
 
-- The large build fails setup by 316.0 ps in `make synth` with the 350 ps wire
-  allowance (commit b8a1a58). The small build meets it (doc/results.rst, Wire
-  allowance).
-- The large build has not been timed with the served-in-turn ingress and the wire
-  allowance.
+- The large build fails setup in `make synth` with the 350 ps wire allowance, by
+  -359.3 ps at 10,979 endpoints on commit 65550f5. The small build meets it
+  (doc/results.rst, Wire allowance).
 
 ## Known issues
 
@@ -189,10 +187,11 @@ Each item names what fails or is missing and why. dv/known_issues.txt lists the 
 items, one line each, with the figures.
 
 - The large build fails setup at 450 MHz in `make synth` with the 350 ps wire
-  allowance, by -316.0 ps at 10,366 endpoints on commit b8a1a58. The worst paths run
-  from a tracker entry's phase register through the snoop arbiter of nhn_trackers into
-  nhn_snoop, and from a stage valid register of nhn_req_pipe through nhn_trackers into
-  nhn_ingress_slots. The allowance is the largest loss of worst slack from floorplan to
+  allowance, by -359.3 ps at 10,979 endpoints on commit 65550f5 (-316.0 ps at 10,366 on
+  b8a1a58, before the served-in-turn ingress). The worst paths run from the `req_flit_i`
+  input into the grant counts of nhn_ingress_grant, from a stage valid register of
+  nhn_req_pipe through nhn_trackers into nhn_ingress_slots, and from a tracker entry's
+  phase register through the snoop arbiter of nhn_trackers into nhn_snoop. The allowance is the largest loss of worst slack from floorplan to
   routed layout among the units, and single paths lost up to 715 ps (doc/results.rst,
   Wire allowance). Only the units of the pnr build are laid out.
 - In the large build `io_reserve_two_classes` and `random_io_reserve` fail because they
