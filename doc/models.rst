@@ -65,6 +65,14 @@ Results
      - 1,745 s
      - about 0.9 GB
      - not finished, no error in the states explored
+   * - ``nhn_protocol``, full
+     - 40fa8d3
+     - 3
+     - 100,660,000 explored
+     - about 152,000,000
+     - 4,112 s
+     - 8,818 MB
+     - not finished, out of memory, no error in the states explored
    * - ``nhn_protocol``, one line, three outstanding
      - f84bb9f
      - 2
@@ -90,7 +98,7 @@ Results
      - 34 MB
      - no error, liveness proved
 
-The protocol model is the same in both commits. The runs were made with
+The protocol model and its script are the same in all three commits. The runs were made with
 ``scripts/run_models.sh``, which ``make model`` calls, and the settings of each
 run are given under Configurations. Times are those reported by the checker.
 The runs shared an 8-core machine with a load average of 15 to 30, so the
@@ -191,8 +199,14 @@ The runs below used ``MODEL_THREADS=2``, ``MODEL_TIMEOUT=0`` and
 ``MODEL_MEMORY=8192``. The full configuration did not finish. Its run was killed
 from outside after 1,745 s, with 9,680,000 states explored, about 3.4 million
 states queued and the queue still growing. It explored about 5,500 states per
-second. It was not started again, and two configurations that keep three
-outstanding requests were run instead.
+second. Two configurations that keep three outstanding requests were then run
+instead. The full configuration was run again on commit 40fa8d3 with
+``MODEL_THREADS=3``, ``MODEL_TIMEOUT=0`` and ``MODEL_MEMORY=11000`` on an 8-core
+machine, beside three single-threaded proof runs. It explored about 24,500 states per second and
+stopped after 4,112 s when the checker ran out of memory, with 100,660,000 states
+explored, about 9.3 million still queued and no error found. Each state takes 68
+bytes, and the checker's resident memory peaked at 8,818 MB of its 11,000 MB address
+space.
 
 .. list-table::
    :header-rows: 1

@@ -243,7 +243,9 @@ items, one line each, with the figures.
   retry tests print it as unchecked, because their H is measured from the REQ and
   includes slot waiting.
 - The protocol model's full configuration (requests on both lines, three outstanding,
-  every request type) did not finish, and stopped at 9,680,000 states with no error.
+  every request type) did not finish. Its second run, on commit 40fa8d3, ran out of
+  memory after 100,660,000 states (8.8 GB resident, about 9.3 million states still
+  queued) with no error found.
   With three requests outstanding, the run with requests on one line and every request
   type passes, and the run with requests on both lines and five request types stopped
   at 30,700,000 states with no error. No finished run has a request on one line meet an
