@@ -602,6 +602,16 @@ and I/O rows.
        the second, which was still in step 29 when it was stopped
      - 45 min 46 s for steps 0 to 25, then 1 h 27 min for step 26, 21 min for step 27
        and 19 min for step 28, at a load average of 20 to 30
+   * - ``deep`` task on commit 40fa8d3 (RTL of 65550f5), in three runs side by side on
+       copies of the task file: depth 26, depth 29 with ``skip 26``, and depth 32 with
+       ``skip 29``
+     - sby, with the ``deep`` task of ``make formal-deep``
+     - 32 cycles from reset
+     - fail, not finished, steps 0 to 30 passed, and the third run was still in step 31
+       when this was recorded
+     - 6 min 16 s for steps 0 to 25, 34 min 35 s for steps 26 to 28 (13 min, 8 min
+       and 13 min), 44 min for step 29, 25 min 30 s for step 30 and more than 50 min in
+       step 31, on an 8-core machine beside each other and a protocol model run of three threads
    * - ``prove`` task, k = 4, on commit 753c0aa
      - ``make formal-prove``
      - unbounded
@@ -617,10 +627,12 @@ and I/O rows.
 
 Inclusion, one active tracker per line, the absence of error reports and the
 fairness of the harness are proved from reset to 18 cycles with the invariants, and to
-29 cycles (steps 0 to 28, commit b8a1a58) without them. That covers the steps at which
+31 cycles (steps 0 to 30, commit 40fa8d3) without them. That covers the steps at which
 ``snoop_done`` and ``chain_done`` are first reached (23), ``back_invalidation`` (27) and
 ``atomic_done`` (28), the deepest cover event, but the depth of 32 cycles was not
-reached. The paragraph below describes the earlier run to 27 cycles. The ``deep`` task
+reached, because step 31 did not finish. Steps 29 to 31 were run with ``skip 29``, so
+that run checked no assertion before step 29 and relied on the other two runs of the
+same commit for steps 0 to 28. The paragraph below describes the earlier run to 27 cycles. The ``deep`` task
 ran under a load average of 31 to 38 up to about step 22 and of 14 to 20 after it. Steps 0 to
 12 took 5 min together and steps 13 to 18 between 24 s and 95 s each. The later steps
 took the times below, and step 27 was stopped after 8 min 46 s.
