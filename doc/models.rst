@@ -98,7 +98,7 @@ Results
      - 34 MB
      - no error, liveness proved
 
-The protocol model and its script are the same in all three commits. The runs were made with
+The protocol model is the same in all three commits. The runs were made with
 ``scripts/run_models.sh``, which ``make model`` calls, and the settings of each
 run are given under Configurations. Times are those reported by the checker.
 The runs on e231c42 and f84bb9f shared an 8-core machine with a load average of 15 to 30, so the
