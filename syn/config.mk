@@ -62,8 +62,9 @@ endif
 
 # At the fast corner the clock tree of nhn_data_path reaches its registers about 240 ps
 # after the clock port, later than the 111 ps minimum input delay, and hold repair at its
-# inputs ran out of buffers (7,110 inserted, -180 ps left at 3,191 endpoints). Its inputs
-# are timed for hold from a clock that reaches the launching registers 200 ps late.
+# inputs ran out of buffers (7,110 inserted, -180 ps left at 3,191 endpoints). The
+# registers that drive its inputs sit on the same late tree in a chip, so its inputs are
+# timed from a clock that reaches them 200 ps late.
 ifeq ($(NHN_UNIT),nhn_data_path)
-export NHN_IO_HOLD_LATENCY = 200
+export NHN_IO_LATENCY = 200
 endif
