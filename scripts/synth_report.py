@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import math
 import pathlib
 import re
 import sys
@@ -45,9 +46,16 @@ def unit_areas(stat_path, unit_name):
     return units
 
 
+def number_of(word):
+    value = float(word)
+    if not math.isfinite(value):
+        raise ValueError
+    return value
+
+
 def show_path(build, label, path):
     slack, depth, start, end, through = path
-    print(f"timing {build}: {label} slack {float(slack):.1f} ps, {depth} cells, "
+    print(f"timing {build}: {label} slack {slack:.1f} ps, {depth} cells, "
           f"from {start} to {end}, through {through}")
 
 
@@ -68,22 +76,29 @@ def main():
     units = []
     paths = []
     unit_paths = {}
-    for line in report_path.read_text().splitlines():
+    for number, line in enumerate(report_path.read_text().splitlines(), start=1):
         words = line.split()
         if not words:
             continue
-        if words[0] == "macro":
-            macros[words[1]] = int(words[2])
-        elif words[0] == "sf_macro":
-            sf_macros[words[1]] = int(words[2])
-        elif words[0] == "unit":
-            units.append((words[1], float(words[2]), int(words[3])))
-        elif words[0] == "path" and words[1].isdigit():
-            paths.append((words[1], words[2:]))
-        elif words[0] == "path":
-            unit_paths[words[1]] = words[2:]
-        else:
-            figures[words[0]] = float(words[1])
+        try:
+            if words[0] in ("macro", "sf_macro") and len(words) == 3:
+                kinds = macros if words[0] == "macro" else sf_macros
+                kinds[words[1]] = int(words[2])
+            elif words[0] == "unit" and len(words) == 4:
+                units.append((words[1], number_of(words[2]), int(words[3])))
+            elif words[0] == "path" and len(words) == 7:
+                path = (number_of(words[2]), int(words[3]), words[4], words[5], words[6])
+                if words[1].isdigit():
+                    paths.append((words[1], path))
+                else:
+                    unit_paths[words[1]] = path
+            elif words[0] in SECTIONS and len(words) == 2 and words[0] not in figures:
+                figures[words[0]] = number_of(words[1])
+            else:
+                raise ValueError
+        except ValueError:
+            sys.exit(f"FAIL synth {build}: line {number} of {report_path} is not understood: "
+                     f"{line.strip()}")
 
     missing = [name for name in SECTIONS if name not in figures]
     if not paths:
@@ -140,8 +155,18 @@ def main():
     for label, path in paths:
         show_path(build, f"path {label}", path)
 
+    failed = []
     if sf_held and per_line > 40:
-        sys.exit(f"FAIL synth {build}: snoop-filter storage above 40 bits per tracked line")
+        failed.append("snoop-filter storage above 40 bits per tracked line")
+
+    # setup with the wire allowance
+    if figures["wns"] < 0 or figures["tns"] < 0 or figures["failing_endpoints"] > 0:
+        failed.append(f"worst setup slack {figures['wns']:.1f} ps with the wire allowance of "
+                      f"{figures['wire_allowance']:.0f} ps, "
+                      f"{int(figures['failing_endpoints'])} failing endpoints")
+    if failed:
+        sys.exit(f"FAIL synth {build}: {', '.join(failed)}")
+    print(f"synth {build} passed")
 
 
 if __name__ == "__main__":
