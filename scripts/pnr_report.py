@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import json
+import math
 import pathlib
 import sys
 
@@ -7,6 +8,13 @@ SECTIONS = ("cells", "std_area", "macros", "macro_area", "core_area", "die_area"
             "utilization", "routed_nets", "unrouted_nets", "period")
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+
+
+def number_of(word):
+    value = float(word)
+    if not math.isfinite(value):
+        raise ValueError
+    return value
 
 
 def main():
@@ -20,22 +28,36 @@ def main():
     figures = {}
     slacks = {}
     paths = {}
-    for line in report_path.read_text().splitlines():
+    for number, line in enumerate(report_path.read_text().splitlines(), start=1):
         words = line.split()
         if not words:
             continue
-        if words[0] == "slack":
-            slacks[(words[1], words[2])] = (float(words[3]), int(words[4]))
-        elif words[0] == "path":
-            paths[(words[1], words[2])] = (words[3], words[4])
-        else:
-            figures[words[0]] = float(words[1])
+        try:
+            key = tuple(words[1:3])
+            if words[0] in ("slack", "path") and (len(words) != 5 or words[2] not in CHECKS):
+                raise ValueError
+            if words[0] == "slack" and key not in slacks:
+                slacks[key] = (number_of(words[3]), int(words[4]))
+            elif words[0] == "path" and key not in paths:
+                paths[key] = (words[3], words[4])
+            elif words[0] in SECTIONS and len(words) == 2 and words[0] not in figures:
+                figures[words[0]] = number_of(words[1])
+            else:
+                raise ValueError
+        except ValueError:
+            sys.exit(f"FAIL pnr {build}: line {number} of {report_path} is not understood: "
+                     f"{line.strip()}")
 
-    metrics = json.loads(route_metrics.read_text())
-    drc = metrics.get("detailedroute__route__drc_errors")
+    try:
+        metrics = json.loads(route_metrics.read_text())
+        drc = metrics.get("detailedroute__route__drc_errors")
+    except (ValueError, AttributeError):
+        sys.exit(f"FAIL pnr {build}: {route_metrics} is not a metrics file")
 
     missing = [name for name in SECTIONS if name not in figures]
-    missing += [f"{check} at {corner}" for corner in CORNERS for check in CHECKS
+    # a corner that the flow adds is checked too
+    corners = list(CORNERS) + sorted({corner for corner, _ in [*slacks, *paths]} - set(CORNERS))
+    missing += [f"{check} at {corner}" for corner in corners for check in CHECKS
                 if (corner, check) not in slacks or (corner, check) not in paths]
     if drc is None:
         missing.append("router DRC count")
@@ -49,13 +71,13 @@ def main():
     print(f"pnr {build}: {int(figures['routed_nets'])} nets routed, "
           f"{int(figures['unrouted_nets'])} unrouted, {drc} router DRC violations")
     failed = []
-    for corner in CORNERS:
+    for corner in corners:
         for check in CHECKS:
             slack, failing = slacks[(corner, check)]
             start, end = paths[(corner, check)]
             print(f"timing {build}: {corner} {check} worst slack {slack:.1f} ps at "
                   f"{figures['period']:.0f} ps, {failing} failing endpoints, from {start} to {end}")
-            if slack < 0:
+            if slack < 0 or failing > 0:
                 failed.append(f"{check} at {corner}")
 
     if figures["unrouted_nets"] > 0:
