@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Line and branch coverage of the RTL from an lcov file written by verilator_coverage."""
 
-import fnmatch
+import os
 import sys
 
 
@@ -9,25 +9,64 @@ def load_exclusions(path):
     rules = []
     with open(path) as handle:
         for number, raw in enumerate(handle, 1):
-            text = raw.strip()
+            text = raw.rstrip("\n")
+            if text.startswith("|"):
+                if not rules:
+                    sys.exit(f"{path}:{number}: a quoted line comes before any exclusion")
+                rules[-1]["quoted"].append(text[1:].strip())
+                continue
+            text = text.strip()
             if not text or text.startswith("#"):
                 continue
             fields = text.split(None, 2)
             if len(fields) < 3:
                 sys.exit(f"{path}:{number}: an exclusion needs a file, a line range and a reason")
-            pattern, lines, _reason = fields
-            if "-" in lines:
-                first, last = lines.split("-")
-            else:
-                first = last = lines
-            rules.append((pattern, int(first), int(last), number))
+            name, lines, _reason = fields
+            first, _, last = lines.partition("-")
+            if (not first.isdigit() or not (last or first).isdigit()
+                    or int(last or first) < int(first)):
+                sys.exit(f"{path}:{number}: {lines} is not a line or a range of lines")
+            rules.append({"name": name, "first": int(first), "last": int(last or first),
+                          "number": number, "quoted": []})
     return rules
 
 
+def find_block(source, quoted):
+    return [start + 1 for start in range(len(source) - len(quoted) + 1)
+            if source[start:start + len(quoted)] == quoted]
+
+
+def anchor(rule, root):
+    # an exclusion holds only while its lines read as quoted, so that it never drifts onto
+    # other code when the file changes
+    where = f"{rule['name']} {rule['first']}-{rule['last']}"
+    count = rule["last"] - rule["first"] + 1
+    if len(rule["quoted"]) != count:
+        return f"quotes {len(rule['quoted'])} lines where {where} has {count}"
+    try:
+        with open(os.path.join(root, rule["name"])) as handle:
+            source = [line.strip() for line in handle.read().splitlines()]
+    except OSError:
+        return f"names {rule['name']}, which cannot be read"
+    current = source[rule["first"] - 1:rule["last"]]
+    if current == rule["quoted"]:
+        return None
+    found = find_block(source, rule["quoted"])
+    if found:
+        places = ", ".join(f"{start}-{start + count - 1}" for start in found)
+        return f"no longer matches {where}, whose lines are now at {places}"
+    for offset, quoted in enumerate(rule["quoted"]):
+        if offset >= len(current) or current[offset] != quoted:
+            break
+    reads = current[offset] if offset < len(current) else "past the end of the file"
+    return (f"no longer matches {where}, and its lines are nowhere in the file "
+            f"(line {rule['first'] + offset} reads: {reads})")
+
+
 def excluded(rules, used, name, line):
-    for pattern, first, last, number in rules:
-        if fnmatch.fnmatch(name, pattern) and first <= line <= last:
-            used.add(number)
+    for rule in rules:
+        if rule["name"] == name and rule["first"] <= line <= rule["last"]:
+            used.add(rule["number"])
             return True
     return False
 
@@ -40,7 +79,14 @@ def main():
     if len(sys.argv) != 5:
         sys.exit("usage: coverage_report.py INFO EXCLUSIONS GOAL_PERCENT ROOT")
     info, exclusions, goal, root = sys.argv[1], sys.argv[2], float(sys.argv[3]), sys.argv[4]
-    rules = load_exclusions(exclusions)
+    rules = []
+    mismatched = []
+    for rule in load_exclusions(exclusions):
+        problem = anchor(rule, root)
+        if problem:
+            mismatched.append((rule, problem))
+        else:
+            rules.append(rule)
 
     files = {}
     name = None
@@ -94,11 +140,14 @@ def main():
         print(f"COVERAGE {kind} {figure:.1f}% ({hit} of {found}), goal {goal:.0f}% {verdict}")
         failed |= figure < goal
     print(f"COVERAGE excluded points {total['excluded']}")
-    for pattern, first, last, number in rules:
-        if number not in used:
-            print(f"COVERAGE exclusion on line {number} ({pattern} {first}-{last}) matches no point,"
-                  " so it is stale")
+    for rule in rules:
+        if rule["number"] not in used:
+            print(f"COVERAGE exclusion on line {rule['number']} ({rule['name']} {rule['first']}-"
+                  f"{rule['last']}) matches no point, so it is stale")
             failed = True
+    for rule, problem in mismatched:
+        print(f"COVERAGE exclusion on line {rule['number']} {problem}, so it excludes nothing")
+        failed = True
     return 1 if failed else 0
 
 
