@@ -136,9 +136,10 @@ build does not finish. ``SYNTH_ARGS = -noabc`` removes only the ABC call inside 
 buffer trees from ``repair_design -pre_placement``, and setup is timed at the slow
 corner (WC) against ``syn/constraints.sdc`` with no wire parasitics and with a setup
 uncertainty of 350 ps, the wire allowance (see Wire allowance). The reset input is not
-timed before placement. The target fails if a report section is missing, if a
-register is not on the clock, or if the SF macros hold more than 40 bits per tracked
-line.
+timed before placement. The target fails if a report section is missing or cannot be
+read, if a register is not on the clock, if the SF macros hold more than 40 bits per
+tracked line, or if the worst setup slack with the wire allowance is negative
+(``scripts/synth_report.py``).
 
 OpenROAD links the netlist flat (``OPENROAD_HIERARCHICAL`` is not set), so paths that
 cross units, for example from the CreditGrant queue of nhn_rsp_out into the ingress
@@ -684,17 +685,48 @@ configuration package. ``PNR_UNITS`` selects units (``make pnr PNR_UNITS=nhn_req
 and each unit's flow runs in ``build/pnr``.
 
 Every port of a unit gets the budgets of ``syn/constraints.sdc`` against the 2,222 ps
-clock. Every input and output, the reset input included, has an external delay of at
-most 667 ps and at least 111 ps (30% and 5% of the period), and the inputs of
-nhn_data_path are timed for hold from a clock 200 ps late (see Routed units). A path that crosses units
-is therefore timed in layout only against these budgets, and whole only by
-``make synth`` before placement.
+clock, the reset input included. The delays are 30% and 5% of the period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Budget
+     - Constraint
+     - Value
+   * - Latest change of an input after the edge
+     - ``set_input_delay -max``
+     - 667 ps
+   * - Earliest change of an input after the edge
+     - ``set_input_delay -min``
+     - 111 ps
+   * - Cell that drives every input
+     - ``set_driving_cell``
+     - BUFx4_ASAP7_75t_R
+   * - Time before the next edge by which an output is valid
+     - ``set_output_delay -max``
+     - 667 ps
+   * - Time after the edge for which an output holds its value
+     - ``set_output_delay -min``
+     - 111 ps, given as -111 ps
+   * - Load on every output
+     - ``set_load``
+     - 3 fF
+
+Because every output holds its value until the earliest change that every input
+assumes, the hold checks of two units that meet at a port join up. The inputs of
+nhn_data_path are timed from a copy of the clock that reaches the launching registers
+200 ps late, for setup and hold alike (``NHN_IO_LATENCY`` in ``syn/config.mk``, see
+Routed units). The units around it must therefore launch its inputs from registers
+that the clock reaches 200 ps after its clock port. Setup of a path that crosses units
+is timed in layout only against these budgets, and whole only by ``make synth`` before
+placement.
 
 After routing, each unit's layout is timed at the slow (WC) and fast (BC) corners with
 the extracted parasitics, reset recovery and removal included (``syn/pnr_report.tcl``).
-The target fails on a missing report or report section, on an unrouted net, on a router
-DRC violation, or on negative setup or hold slack at either corner
-(``scripts/pnr_report.py``).
+The target fails on a missing report, on a report section that is missing or cannot be
+read, on an unrouted net, on a router DRC violation, or on negative setup or hold slack
+at either corner (``scripts/pnr_report.py``).
 
 Floorplan
 ~~~~~~~~~
@@ -898,11 +930,12 @@ With the inputs timed from the ideal clock edge, the registers fed straight from
 inputs, and the reset removal checks, failed hold by up to 231 ps against the 111 ps
 minimum input delay at 3,191 endpoints, and hold repair in clock tree synthesis stopped
 at the flow's buffer limit after 7,110 buffers with -180 ps left (commit 86ed8c8). In a
-chip the registers that drive these inputs sit on the same clock tree, so the unit's
-inputs are timed for hold from a copy of the clock that reaches them 200 ps late
-(``NHN_IO_HOLD_LATENCY`` in ``syn/config.mk``, applied by ``syn/constraints.sdc``).
-Setup is still timed from the ideal edge, and the outputs keep their budgets. Hold
-repair then needed 12 buffers at 28 endpoints. An earlier run at 40% utilization and a
+chip the registers that drive these inputs sit on the same late clock tree, so the
+unit's inputs are timed from a copy of the clock that reaches the launching registers
+200 ps late, for setup and hold alike (``NHN_IO_LATENCY`` in ``syn/config.mk``, applied
+by ``syn/constraints.sdc``). The flow settings of commit a9a2459, on which the layout in
+the table was made, applied the late clock to hold alone, and hold repair then needed
+12 buffers at 28 endpoints. An earlier run at 40% utilization and a
 placement density of 0.60 (commit 2114e38) was stopped in global routing.
 
 nhn_req_pipe

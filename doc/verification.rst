@@ -1339,12 +1339,16 @@ instrumentation. ``make coverage`` merges the data of the last ``make test`` wit
 ``verilator_coverage`` and counts the lines and branches of the files under ``rtl/``.
 If there is no data, or the last run covered only part of the plan or was built from
 other sources or flags, the test plan is run first. The goal is 90% of each. Points are
-excluded by file and line in ``dv/coverage_exclusions.txt``, each with its reason.
+excluded by file and line range in ``dv/coverage_exclusions.txt``, each with its reason
+and every line of the range quoted as the file has it, without indentation. An
+exclusion whose lines no longer read as quoted excludes nothing, and the report names
+the lines where the quoted text now stands, if it is still in the file.
 
 The report gives the lines and branches hit and found for every file, then the totals
 as ``COVERAGE`` lines, every cover point as a ``COVER`` line with its count, and the
 tests that left no data. A test that fails or times out writes no data. The target
-fails below the goal in either figure or when a cover point is not hit.
+fails below the goal in either figure, when a cover point is not hit, or when an
+exclusion matches no point or no longer matches its lines.
 
 The test plan's cover points are SVA cover properties in
 ``dv/cover/nhn_cover_points.sv``, bound to ``nhn_top`` in every top-level bench.
