@@ -16,6 +16,13 @@ command -v "$VERILATOR_COVERAGE" >/dev/null || {
   echo "FAIL coverage: $exclusions is missing"
   exit 1
 }
+
+# an exclusion that no longer matches its lines fails before the test plan can run
+python3 scripts/coverage_report.py --anchors "$exclusions" "$PWD" || {
+  echo "coverage failed"
+  exit 1
+}
+
 rm -rf "$out"
 mkdir -p "$out"
 

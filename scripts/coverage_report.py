@@ -75,18 +75,27 @@ def percent(hit, found):
     return 100.0 * hit / found if found else 100.0
 
 
-def main():
-    if len(sys.argv) != 5:
-        sys.exit("usage: coverage_report.py INFO EXCLUSIONS GOAL_PERCENT ROOT")
-    info, exclusions, goal, root = sys.argv[1], sys.argv[2], float(sys.argv[3]), sys.argv[4]
+def anchored(exclusions, root):
     rules = []
     mismatched = []
     for rule in load_exclusions(exclusions):
         problem = anchor(rule, root)
         if problem:
-            mismatched.append((rule, problem))
+            print(f"COVERAGE exclusion on line {rule['number']} {problem}, so it excludes nothing")
+            mismatched.append(rule)
         else:
             rules.append(rule)
+    return rules, mismatched
+
+
+def main():
+    if len(sys.argv) == 4 and sys.argv[1] == "--anchors":
+        return 1 if anchored(sys.argv[2], sys.argv[3])[1] else 0
+    if len(sys.argv) != 5:
+        sys.exit("usage: coverage_report.py INFO EXCLUSIONS GOAL_PERCENT ROOT\n"
+                 "       coverage_report.py --anchors EXCLUSIONS ROOT")
+    info, exclusions, goal, root = sys.argv[1], sys.argv[2], float(sys.argv[3]), sys.argv[4]
+    rules, mismatched = anchored(exclusions, root)
 
     files = {}
     name = None
@@ -145,9 +154,7 @@ def main():
             print(f"COVERAGE exclusion on line {rule['number']} ({rule['name']} {rule['first']}-"
                   f"{rule['last']}) matches no point, so it is stale")
             failed = True
-    for rule, problem in mismatched:
-        print(f"COVERAGE exclusion on line {rule['number']} {problem}, so it excludes nothing")
-        failed = True
+    failed |= bool(mismatched)
     return 1 if failed else 0
 
 
