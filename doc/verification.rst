@@ -1341,14 +1341,14 @@ If there is no data, or the last run covered only part of the plan or was built 
 other sources or flags, the test plan is run first. The goal is 90% of each. Points are
 excluded by file and line range in ``dv/coverage_exclusions.txt``, each with its reason
 and every line of the range quoted as the file has it, without indentation. An
-exclusion whose lines no longer read as quoted excludes nothing, and the report names
-the lines where the quoted text now stands, if it is still in the file.
+exclusion whose lines no longer read as quoted fails the target before the test plan
+runs, with the lines where the quoted text now stands if it is still in the file.
 
 The report gives the lines and branches hit and found for every file, then the totals
 as ``COVERAGE`` lines, every cover point as a ``COVER`` line with its count, and the
 tests that left no data. A test that fails or times out writes no data. The target
 fails below the goal in either figure, when a cover point is not hit, or when an
-exclusion matches no point or no longer matches its lines.
+exclusion matches no point.
 
 The test plan's cover points are SVA cover properties in
 ``dv/cover/nhn_cover_points.sv``, bound to ``nhn_top`` in every top-level bench.
