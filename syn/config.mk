@@ -45,6 +45,10 @@ export CORE_UTILIZATION = 30
 export NHN_PORT_EDGE = 0.24
 export PRE_FLOORPLAN_TCL = $(NHN_ROOT)/syn/floorplan.tcl
 export PLACE_DENSITY = 0.45
+
+# Hold is repaired with 20 ps to spare, because detailed routing left outputs of nhn_rsp_in
+# 2.3 ps short of the fast-corner hold limit after the repair at global routing found none.
+export HOLD_SLACK_MARGIN = 20
 export MACRO_PLACE_HALO = 2 2
 
 # The SF macros are 20.33 x 166.6 um with every pin on M4 along one long edge. They stand
