@@ -217,8 +217,8 @@ module nhn_tb_axi_mem
         wr.id = aw_q[0].id;
         wr.line = aw_q[0].line;
         wr.data = {w_q[1], w_q[0]};
-        wr.due = cycle +
-            64'(mem_fixed ? mem_fixed_latency : pick(mem_lat_min / 2 + 1, mem_lat_max / 2 + 1));
+        wr.due = cycle + 64'(mem_fixed ? mem_fixed_write_latency :
+                                 pick(mem_lat_min / 2 + 1, mem_lat_max / 2 + 1));
         wr.err = !mem_fixed && chance(mem_berr_pct);
         if (mem_berr_line.exists(wr.line)) begin
           wr.err = 1;

@@ -58,6 +58,7 @@ package nhn_tb_pkg;
   // memory model knobs
   bit mem_fixed;
   int unsigned mem_fixed_latency = 120;
+  int unsigned mem_fixed_write_latency = 120;
   int unsigned mem_lat_min = 4;
   int unsigned mem_lat_max = 60;
   int unsigned mem_ready_pct = 100;
@@ -577,6 +578,8 @@ package nhn_tb_pkg;
     bit hold_ack;
     longint unsigned ack_release[trk_t];
     int unsigned capacity;
+    // a granted resend goes ahead of the requests already waiting for a REQ credit
+    bit resend_first;
 
     // connection state: a disconnected agent holds no credit, and after a connect it offers its
     // own credits once the home has offered one
@@ -1376,7 +1379,8 @@ package nhn_tb_pkg;
         if (grants[retry_q[k].qos] > 0) begin
           grants[retry_q[k].qos]--;
           retry_q[k].granted = 1;
-          wire_q.push_back(retry_q[k]);
+          if (resend_first) wire_q.push_front(retry_q[k]);
+          else wire_q.push_back(retry_q[k]);
           retry_q.delete(k);
           break;
         end

@@ -69,6 +69,17 @@ package nhn_tb_test_pkg;
     int unsigned stream_count[NumAgents];
     bit stream_used[line_t];
 
+    // window variant: a set number of reads in flight per agent, each from its own start set,
+    // and one Evict of a line outside the window for every fill
+    bit stream_window;
+    int unsigned stream_reads;
+    int unsigned stream_start[NumAgents];
+    nhn_tb_txn stream_open[NumAgents][$];
+    line_t stream_outside[NumAgents][$];
+    int unsigned stream_fill_mark[NumAgents];
+    int unsigned stream_evicts[NumAgents];
+    bit stream_outside_empty[NumAgents];
+
     // random traffic
     function line_t random_line();
       int unsigned roll = $urandom % 100;
@@ -163,6 +174,11 @@ package nhn_tb_test_pkg;
           index = ($urandom % 32'h0001_0000) * NumAgents + a;
           line = make_line(tag_t'(stream_tag_base + index / stream_sets),
                            set_t'($urandom % stream_sets));
+        end else if (stream_window) begin
+          index = stream_start[a] + stream_count[a];
+          stream_count[a]++;
+          line = make_line(tag_t'(stream_tag_base + (index / stream_sets) * NumAgents + a),
+                           set_t'(index % stream_sets));
         end else begin
           index = stream_count[a] * NumAgents + a;
           stream_count[a]++;
@@ -176,10 +192,35 @@ package nhn_tb_test_pkg;
       return line;
     endfunction
 
+    function void window_traffic(int a);
+      nhn_tb_agent agent = env.agents[a];
+      class_t qos = stream_classes ? class_t'(a % NumClasses) : '0;
+
+      // one Evict outside the window per fill
+      while (stream_evicts[a] < agent.fills - stream_fill_mark[a]) begin
+        line_t line;
+        if (stream_outside[a].size() == 0) begin
+          stream_outside_empty[a] = 1;
+          break;
+        end
+        line = stream_outside[a].pop_front();
+        if (!(agent.state(line) inside {CS_E, CS_S}) || agent.line_busy(line)) continue;
+        void'(agent.request(REQ_EVICT, line, qos));
+        stream_evicts[a]++;
+      end
+
+      // fresh reads in flight
+      for (int k = stream_open[a].size() - 1; k >= 0; k--)
+        if (stream_open[a][k].done) stream_open[a].delete(k);
+      while (stream_open[a].size() < stream_reads)
+        stream_open[a].push_back(agent.request(REQ_READ_SHARED, stream_line(a), qos));
+    endfunction
+
     function void stream_traffic();
       foreach (env.agents[a]) begin
         nhn_tb_agent agent = env.agents[a];
-        if (agent.commit_q.size() + agent.wire_q.size() < 2) begin
+        if (stream_window) window_traffic(a);
+        else if (agent.commit_q.size() + agent.wire_q.size() < 2) begin
           void'(agent.request(REQ_READ_SHARED, stream_line(a),
                               stream_classes ? class_t'(a % NumClasses) : '0));
         end
@@ -1160,16 +1201,29 @@ package nhn_tb_test_pkg;
       finish_traffic();
     endtask
 
-    // streaming ReadShared misses: tput_<empty|full>_<seq|rand>_<c1|c4>
+    // streaming ReadShared misses: tput_<empty|full|window>_<seq|rand>_<c1|c4>
+    //
+    // The window variant fills the ways of its sets and gives each agent lines elsewhere, so
+    // that every miss back-invalidates a clean line and every fill sends an Evict. Its window
+    // (+TPUT_WINDOW_SETS=), reads in flight per agent (+TPUT_READS=) and lines outside the
+    // window per agent (+TPUT_OUTSIDE=) can be swept.
     task test_tput(string name);
       bit full = name.substr(5, 8) == "full";
+      bit window = name.substr(5, 10) == "window";
       bit random_addr;
       bit classes;
       real limit = (NumAgents > 4) ? 0.45 : 0.11;
       int unsigned fill_sets = (NumAgents > 4) ? 256 : 128;
-      int unsigned window = 3000;
+      int unsigned outside = 640;
+      int unsigned warm_cycles = window ? 1500 : 800;
+      int unsigned span = 3000;
       int unsigned fills_before;
       int unsigned fills_after;
+      int unsigned beats_before;
+      int unsigned beats_after;
+      int unsigned misses_before;
+      int unsigned evicts_before;
+      int unsigned evicts_after;
       longint unsigned busy_sum;
       longint unsigned window_start;
       int unsigned back_invalidations;
@@ -1177,9 +1231,22 @@ package nhn_tb_test_pkg;
       random_addr = name.substr(name.len() - 7, name.len() - 4) == "rand";
       classes = name.substr(name.len() - 2, name.len() - 1) == "c4";
       mem_fixed = 1;
+      stream_reads = 16;
+      if (window) begin
+        fill_sets = 128;
+        void'($value$plusargs("TPUT_WINDOW_SETS=%d", fill_sets));
+        void'($value$plusargs("TPUT_READS=%d", stream_reads));
+        void'($value$plusargs("TPUT_OUTSIDE=%d", outside));
+        if (fill_sets == 0 || fill_sets > SfSets / 2 || stream_reads == 0) begin
+          fail($sformatf("window of %0d sets with %0d reads in flight cannot run", fill_sets,
+                         stream_reads));
+          finish_report();
+        end
+        mem_fixed_write_latency = 2;
+      end
       wait_init();
       stream_tag_base = 1;
-      if (full) begin
+      if (full || window) begin
         for (int unsigned index = 0; index < fill_sets * SfWays; index++) begin
           void'(issue(
               int'(index % NumAgents),
@@ -1188,10 +1255,32 @@ package nhn_tb_test_pkg;
                   index % fill_sets, 1 + index / fill_sets)
           ));
         end
+
+        // lines outside the window, one to a set while sets last
+        if (window) begin
+          for (int unsigned index = 0; index < outside * NumAgents; index++) begin
+            int a = int'(index % NumAgents);
+            line_t line = line_at(fill_sets + index % (SfSets - fill_sets),
+                                  1 + index / (SfSets - fill_sets));
+            void'(issue(a, REQ_READ_SHARED, line));
+            stream_outside[a].push_back(line);
+          end
+        end
         wait_quiet(60000);
-        foreach (env.agents[a]) env.agents[a].capacity = env.agents[a].cache.size();
         $display("RESULT tput_preload %0d sets filled by %0d ReadShared misses", fill_sets,
                  fill_sets * SfWays);
+        if (window) begin
+          $display("RESULT tput_preload %0d lines outside the window per agent", outside);
+          foreach (env.agents[a]) begin
+            stream_fill_mark[a] = env.agents[a].fills;
+            stream_evicts[a] = 0;
+            stream_start[a] = a * fill_sets / NumAgents;
+            stream_count[a] = 0;
+            env.agents[a].resend_first = 1;
+          end
+        end else begin
+          foreach (env.agents[a]) env.agents[a].capacity = env.agents[a].cache.size();
+        end
         stream_sets = fill_sets;
         stream_tag_base = 1 + SfWays;
       end else begin
@@ -1199,22 +1288,39 @@ package nhn_tb_test_pkg;
       end
       stream_random  = random_addr;
       stream_classes = classes;
+      stream_window  = window;
       traffic_stream = 1;
-      wait_cycles(800);
+      wait_cycles(warm_cycles);
       fills_before = 0;
-      foreach (env.agents[a]) fills_before += env.agents[a].fills;
+      beats_before = 0;
+      evicts_before = 0;
+      foreach (env.agents[a]) begin
+        fills_before += env.agents[a].fills;
+        beats_before += env.agents[a].dato_seen;
+        evicts_before += stream_evicts[a];
+      end
+      misses_before = mem_ar_count;
       busy_sum = 0;
       stat_trk_busy_sum = 0;
       stat_trk_evict_sum = 0;
       stat_pass_sum = 0;
       window_start = now;
-      for (int unsigned k = 0; k < window; k++) begin
+      for (int unsigned k = 0; k < span; k++) begin
         @(posedge vif.clk);
         foreach (env.agents[a]) busy_sum += 64'(env.agents[a].outstanding());
       end
       fills_after = 0;
-      foreach (env.agents[a]) fills_after += env.agents[a].fills;
-      rate = real'(fills_after - fills_before) / real'(window);
+      beats_after = 0;
+      evicts_after = 0;
+      foreach (env.agents[a]) begin
+        fills_after += env.agents[a].fills;
+        beats_after += env.agents[a].dato_seen;
+        evicts_after += stream_evicts[a];
+      end
+
+      // the window variant counts CompData beats, the others fills
+      if (window) rate = real'(beats_after - beats_before) / 2.0 / real'(span);
+      else rate = real'(fills_after - fills_before) / real'(span);
       back_invalidations = 0;
       foreach (env.agents[a]) begin
         foreach (env.agents[a].snp_log[k]) begin
@@ -1224,14 +1330,39 @@ package nhn_tb_test_pkg;
         end
       end
       $display("RESULT %s_back_invalidation_snoops %0d", name, back_invalidations);
-      $display("RESULT %s_requests_outstanding %0.1f", name, real'(busy_sum) / real'(window));
+      $display("RESULT %s_requests_outstanding %0.1f", name, real'(busy_sum) / real'(span));
       $display("RESULT %s_trackers_busy %0.1f of %0d", name,
-               real'(stat_trk_busy_sum) / real'(window), NumTrackers);
+               real'(stat_trk_busy_sum) / real'(span), NumTrackers);
       $display("RESULT %s_eviction_trackers_busy %0.2f", name,
-               real'(stat_trk_evict_sum) / real'(window));
+               real'(stat_trk_evict_sum) / real'(span));
       $display("RESULT %s_pipeline_passes_per_cycle %0.3f", name,
-               real'(stat_pass_sum) / real'(window));
+               real'(stat_pass_sum) / real'(span));
       if (mem_fixed_slips != 0) $display("RESULT %s_memory_slips %0d", name, mem_fixed_slips);
+
+      // the window's steady state: every miss back-invalidates and every fill sends an Evict
+      if (window) begin
+        int unsigned misses = mem_ar_count - misses_before;
+        int unsigned fills = fills_after - fills_before;
+        int unsigned evicts = evicts_after - evicts_before;
+        int unsigned most_fills = 0;
+        foreach (env.agents[a])
+          if (env.agents[a].fills - stream_fill_mark[a] > most_fills)
+            most_fills = env.agents[a].fills - stream_fill_mark[a];
+        $display("RESULT %s_window %0d sets, %0d reads in flight per agent", name, fill_sets,
+                 stream_reads);
+        $display("RESULT %s_misses %0d fills %0d evicts %0d memory_writes %0d", name, misses,
+                 fills, evicts, mem_aw_count);
+        $display("RESULT %s_most_fills_of_one_agent %0d of %0d lines outside", name, most_fills,
+                 outside);
+        if (back_invalidations + NumTrackers < misses)
+          fail($sformatf("case not reached: %0d back-invalidations for %0d misses",
+                         back_invalidations, misses));
+        if (evicts + NumAgents < fills)
+          fail($sformatf("case not reached: %0d Evicts for %0d fills", evicts, fills));
+        foreach (stream_outside_empty[a])
+          if (stream_outside_empty[a])
+            fail($sformatf("agent %0d ran out of lines outside the window", a));
+      end
       report_target(name, rate, limit, 0);
       finish_traffic();
     endtask
