@@ -78,6 +78,7 @@ package nhn_tb_test_pkg;
     line_t stream_outside[NumAgents][$];
     int unsigned stream_fill_mark[NumAgents];
     int unsigned stream_evicts[NumAgents];
+    nhn_tb_txn stream_evict_txns[$];
     bit stream_outside_empty[NumAgents];
 
     // random traffic
@@ -205,7 +206,7 @@ package nhn_tb_test_pkg;
         end
         line = stream_outside[a].pop_front();
         if (!(agent.state(line) inside {CS_E, CS_S}) || agent.line_busy(line)) continue;
-        void'(agent.request(REQ_EVICT, line, qos));
+        stream_evict_txns.push_back(agent.request(REQ_EVICT, line, qos));
         stream_evicts[a]++;
       end
 
@@ -1344,21 +1345,30 @@ package nhn_tb_test_pkg;
         int unsigned misses = mem_ar_count - misses_before;
         int unsigned fills = fills_after - fills_before;
         int unsigned evicts = evicts_after - evicts_before;
+        int unsigned evicts_done = 0;
+        int unsigned evicts_retried = 0;
         int unsigned most_fills = 0;
+        foreach (stream_evict_txns[k])
+          if (stream_evict_txns[k].done && stream_evict_txns[k].done_cycle >= window_start)
+            evicts_done++;
+        foreach (stream_evict_txns[k]) if (stream_evict_txns[k].retried) evicts_retried++;
         foreach (env.agents[a])
           if (env.agents[a].fills - stream_fill_mark[a] > most_fills)
             most_fills = env.agents[a].fills - stream_fill_mark[a];
         $display("RESULT %s_window %0d sets, %0d reads in flight per agent", name, fill_sets,
                  stream_reads);
-        $display("RESULT %s_misses %0d fills %0d evicts %0d memory_writes %0d", name, misses,
-                 fills, evicts, mem_aw_count);
+        $display("RESULT %s_misses %0d fills %0d evicts %0d evicts_done %0d memory_writes %0d",
+                 name, misses, fills, evicts, evicts_done, mem_aw_count);
+        $display("RESULT %s_evicts_retried %0d of %0d since the warm-up began", name,
+                 evicts_retried, stream_evict_txns.size());
         $display("RESULT %s_most_fills_of_one_agent %0d of %0d lines outside", name, most_fills,
                  outside);
         if (back_invalidations + NumTrackers < misses)
           fail($sformatf("case not reached: %0d back-invalidations for %0d misses",
                          back_invalidations, misses));
-        if (evicts + NumAgents < fills)
-          fail($sformatf("case not reached: %0d Evicts for %0d fills", evicts, fills));
+        if (evicts + NumAgents < fills || evicts_done + NumAgents * stream_reads < fills)
+          fail($sformatf("case not reached: %0d Evicts sent and %0d completed for %0d fills",
+                         evicts, evicts_done, fills));
         foreach (stream_outside_empty[a])
           if (stream_outside_empty[a])
             fail($sformatf("agent %0d ran out of lines outside the window", a));
