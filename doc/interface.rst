@@ -1219,7 +1219,8 @@ stays low until the AW of the beat's burst has been accepted. WLAST is not used:
 the port counts AxLEN + 1 beats.
 
 B is sent once every line of the burst holds its memory B (or its write was
-suppressed). R backpressure never stops writes and B backpressure never stops
+suppressed) and every agent that the line's write snooped has answered its
+invalidation. R backpressure never stops writes and B backpressure never stops
 reads, because the two directions have their own outstanding limits and their
 own reserved slots.
 

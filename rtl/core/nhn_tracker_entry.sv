@@ -525,11 +525,12 @@ module nhn_tracker_entry
           }
       };
 
-  // snooped data is written only once every response is in, so the buffer is still held when
-  // the response that announces the data arrives. An atomic writes only after its CompData has
+  // A write waits for every snoop response. Snooped data then finds its buffer still held, and
+  // the memory B of an I/O line write, which completes the line at the port, comes only after
+  // every agent it snooped has dropped its copy. An atomic writes only after its CompData has
   // taken the old value, because the buffer and its operand store are freed after the last W beat.
-  assign wr_want_o = in_exec && work_q.wr_need &&
-      (io_full || (buf_held_q && !work_q.snp_wait && !work_q.cdata_send));
+  assign wr_want_o = in_exec && work_q.wr_need && !work_q.snp_wait &&
+      (io_full || (buf_held_q && !work_q.cdata_send));
   assign wr_o = '{
           trk: Self,
           line: line_o,
@@ -698,6 +699,8 @@ module nhn_tracker_entry
   `NHN_INVARIANT(i_line_steps, !(work_q.alu_wait || work_q.cdata_send || work_q.wdone_send) ||
                  !(work_q.snp_wait || work_q.snp_send || work_q.ar_check || work_q.ar_send ||
                    work_q.rd_wait || work_q.buf_want || data_pending))
+  `NHN_INVARIANT(i_io_write_snooped, !(io_full || io_partial) || work_q.wr_need ||
+                 work_q.merging || !work_q.snp_wait)
   `NHN_INVARIANT(i_ack_work, !work_q.ack_wait || (agent_src && !refused_q && (req_q.opcode inside
                  {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE})))
 
