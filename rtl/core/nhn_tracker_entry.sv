@@ -590,7 +590,8 @@ module nhn_tracker_entry
   assign pred_o = pred_q;
   assign line_o = addr_line(req_q.addr);
   assign qos_o = req_q.qos;
-  assign src_o = req_q.src;
+  // an eviction serves no request, so it shows no source
+  assign src_o = evict_q ? src_t'(NoSrc) : req_q.src;
 
   // The request stays outstanding for its agent until its last completion has been sent and any
   // CompAck received. An atomic is done for its agent once its CompData is granted, although
@@ -606,7 +607,7 @@ module nhn_tracker_entry
   assign free_o = free_q;
   assign set_hash_o = line_set_hash(line_o);
   assign route_o = '{
-          src: req_q.src,
+          src: src_o,
           txn_id: req_q.txn_id,
           grant: grant_q,
           dbuf_valid: in_exec && buf_held_q,

@@ -287,12 +287,17 @@ module nhn_trackers
   assign trk_way_valid_o = pin_valid & (busy | (free_pulse & has_succ));
   assign trk_way_o = pin_way;
 
-  // the owner of a tracker written at P1 is shown from P1, with its busy bit
+  // A tracker shows the source of its own request from the cycle it counts as busy, so one
+  // written at P1 shows it from P1 and one taken at P4 from P4. An eviction shows none.
   for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_route
     always_comb begin
       trk_route_o[trk] = route[trk];
       if (alloc_mask[trk]) begin
         trk_route_o[trk].src = alloc_req_i.src;
+      end else if (act_alloc[trk] && act_i.evict_valid && (act_i.evict_trk == trk_t'(trk))) begin
+        trk_route_o[trk].src = src_t'(NoSrc);
+      end else if (act_alloc[trk]) begin
+        trk_route_o[trk].src = act_i.req.src;
       end
     end
   end
@@ -410,6 +415,16 @@ module nhn_trackers
       assign in_class[trk] = counted[trk] && !evict[trk] && (qos[trk] == class_t'(class_idx));
     end
     `NHN_ASSERT(a_count_class, class_count_q[class_idx] == count_trackers(in_class))
+  end
+
+  // shown sources, which hold for a tracker's whole busy life
+  for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_src_check
+    `NHN_ASSERT(a_src_stable, trk_busy_o[trk] |=> !trk_busy_o[trk] || $stable(trk_route_o[trk].src))
+    `NHN_ASSERT(
+        a_src_evict,
+        (busy[trk] && evict[trk]) || evict_taken[trk] |-> trk_route_o[trk].src == src_t'(NoSrc))
+    `NHN_ASSERT(a_src_own,
+                busy[trk] && !evict[trk] |-> trk_route_o[trk].src == g_entry[trk].u_entry.req_q.src)
   end
 `endif
 

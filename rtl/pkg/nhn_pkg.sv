@@ -12,8 +12,10 @@ package nhn_pkg;
 
   // identifier widths
   localparam int unsigned AgentW = (NumAgents > 1) ? $clog2(NumAgents) : 1;
-  localparam int unsigned SrcW = $clog2(NumAgents + 1);
+  // a source is an agent, the I/O port, or none for an eviction tracker
+  localparam int unsigned SrcW = $clog2(NumAgents + 2);
   localparam int unsigned IoSrc = NumAgents;
+  localparam int unsigned NoSrc = NumAgents + 1;
   localparam int unsigned TrkW = (NumTrackers > 1) ? $clog2(NumTrackers) : 1;
   localparam int unsigned DbufW = (NumDataBufs > 1) ? $clog2(NumDataBufs) : 1;
   localparam int unsigned WtW = (NumWriteTrack > 1) ? $clog2(NumWriteTrack) : 1;
