@@ -575,13 +575,19 @@ which can start the eviction of another line of the set (see Eviction).
      - S, R added
      - CompData S
    * - ReadShared
-     - U or O, owner known
+     - U or O, R the only holder listed
+     - none
+     - read
+     - U, R
+     - CompData E
+   * - ReadShared
+     - U or O, another holder listed, owner known
      - SnpShared fwd to the owner, none if the owner is R
      - read only if nothing was forwarded
      - O, R added
      - CompData S from the owner or memory
    * - ReadShared
-     - O, owner unknown
+     - O, another holder listed, owner unknown
      - SnpShared fwd to every holder
      - read only if nothing was forwarded
      - O, R added
@@ -673,7 +679,9 @@ makes it S, because an agent that sends Evict holds no dirty copy.
 
 A ReadShared to an owner that answers with a miss (a dropped E line) reads
 memory, and the entry still becomes O with the owner pointer naming a clean or
-absent holder. This is safe because memory is then current.
+absent holder. This is safe because memory is then current. Memory is also
+current when a U or O entry lists R alone, because R is in I under the agent
+rules and a holder that left without a copy-back held a clean copy.
 
 A MakeInvalid discards every dirty copy it finds. When its SnpMakeInvalid drops an
 M or O copy, the line takes the value that memory holds at the MakeInvalid's place
@@ -1061,9 +1069,9 @@ Memory port
    * - B error
      - ``ERR_MEM_WRITE`` is logged, nothing else changes
 
-Memory read data for an agent passes from R to the requester's DAT_OUT through
-a register of two beats, without a line buffer. A beat taken at R is sent on
-DAT_OUT in the next cycle at the earliest. The beats leave the register in R
+Memory read data for an agent passes from R to the requester's DAT_OUT through a
+read-data register of two beats, without a line buffer. A beat taken at R is sent
+on DAT_OUT in the next cycle at the earliest. The beats leave the register in R
 order, so a beat whose DAT_OUT has no credit or is carrying another message holds
 back the beats after it. RREADY is driven from a flop and never depends on the R
 inputs of the same cycle. It is high while the register can take another beat,
@@ -1399,12 +1407,31 @@ Errors
 
 Every error increments ``ERR_COUNT``, sets ``IRQ_STATUS[0]``, and is logged if the
 log is armed. Each unit that checks flits counts every error it finds in a cycle,
-so errors of several agents in one cycle are all counted. An error reaches
-``ERR_COUNT`` and ``IRQ_STATUS`` 3 cycles after the cycle in which it is found.
-Errors that depend on a transaction (``ERR_IDLE_TRK``, ``ERR_NOT_SNOOPED``,
-``ERR_BAD_ACK``) are found when the flit leaves its input buffer, ``ERR_SECOND_REQ``
-when the request leaves the request pipeline, and the others when the flit is at
-the port or the AXI response is taken.
+so errors of several agents in one cycle are all counted. Errors that depend on a
+transaction (``ERR_IDLE_TRK``, ``ERR_NOT_SNOOPED``, ``ERR_BAD_ACK``) and an
+undefined DAT_IN opcode are found when the flit leaves its input buffer,
+``ERR_SECOND_REQ`` when the request leaves the request pipeline, ``ERR_MEM_READ``
+when the line's last beat leaves the read-data register, and the others when the
+flit is at the port or the AXI response is taken.
+
+.. list-table:: Delay until an error reaches ``ERR_COUNT`` and ``IRQ_STATUS``, in every build
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Error found
+     - Delay
+   * - at the port, at the AXI response, or as the request leaves the request
+       pipeline
+     - 3 cycles after that cycle
+   * - as an RSP_IN flit leaves its input buffer
+     - 4 cycles after the flit is at the port, and later while other RSP_IN
+       flits wait
+   * - as a DAT_IN flit leaves its input buffer
+     - 5 cycles after the flit is at the port, and later while other DAT_IN
+       flits wait
+   * - ``ERR_MEM_READ``
+     - 5 cycles after the line's last R beat, and later while that beat waits in
+       the read-data register
 
 ``ERR_SECOND_REQ`` is reported for a request when an earlier request from the
 same agent to the same line still counts as outstanding at the home in the cycle
@@ -1461,9 +1488,9 @@ One that names a live tracker which does not wait for a response from the sender
 is ``ERR_NOT_SNOOPED``, also when the tracker's transaction sent no snoop.
 
 The logged source is the agent that sent the flit, the requester for
-``ERR_MEM_READ`` (``NumAgents`` for the I/O port), and 0 for ``ERR_MEM_WRITE``. The
-logged address is the request's address for an error on REQ, the line of the named
-tracker for ``ERR_NOT_SNOOPED``, for ``ERR_BAD_ACK`` (the line it held last, if it is
+``ERR_MEM_READ`` (``NumAgents`` for the I/O port), and 0 for ``ERR_MEM_WRITE``, except
+``NumAgents`` for the write of an I/O line operation. The logged address is the
+request's address for an error on REQ, the line of the named tracker for ``ERR_NOT_SNOOPED``, for ``ERR_BAD_ACK`` (the line it held last, if it is
 idle) and for the memory errors, and 0 for every other error. A snoop response that
 names a live tracker which did not snoop its agent is ``ERR_NOT_SNOOPED``, also when
 the tracker's request sent no snoop at all, and the line logged is that of the
