@@ -195,7 +195,7 @@ pass with its own agent's queue. Every tracker reports whether its request is
 still outstanding for its agent. This holds from allocation, through chaining,
 parking and replay, until its last Comp or CompDBIDResp has been queued for RSP_OUT and, for
 reads, CleanUnique and MakeUnique, its CompAck has been taken. An atomic stops
-counting once its CompData has been handed to the data path, although its tracker
+counting once its CompData is queued for DAT_OUT, although its tracker
 still writes the line, and a later request to the line is then chained behind it.
 Eviction trackers and requests of the I/O port never count.
 

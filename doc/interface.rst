@@ -90,21 +90,25 @@ low ``log2(sets)`` bits of the line address select the SF set and the low
 Clock and reset
 ---------------
 
-The block has one clock (``clk_i``, 450 MHz) and one active-low asynchronous
-reset (``rst_ni``). Every output is inactive while ``rst_ni`` is low and no port
-accepts a transfer: the home returns no credit, holds every AXI ready low, and
-drives no valid. After reset is released the home writes every SF set to
-invalid, which takes 2048 cycles in every build. It returns no credit before this
-walk ends. The first credit pulse on REQ, RSP_IN and DAT_IN of every connected
-agent appears in the cycle after the walk ends, and the home then returns one
-credit per cycle until every buffer slot has been offered. The AXI manager
-issues nothing until a request needs it, and the APB port answers from the first
-cycle after reset.
+The block has one clock (``clk_i``, 450 MHz) and one active-low reset
+(``rst_ni``), which is asserted asynchronously and released synchronously to
+``clk_i``. Every output is inactive while ``rst_ni`` is low and no port accepts a
+transfer: the home returns no credit, holds every AXI ready low, and drives no
+valid. After reset is released the home writes every SF set to invalid, which
+takes 2048 cycles in every build, and it returns no credit before this walk ends.
+Counting the first cycle with ``rst_ni`` high as cycle 0, ``HOME_STATUS[0]`` reads
+1 in a transfer whose setup cycle is cycle 2048 or later, and the first credit
+pulse on REQ, RSP_IN and DAT_IN of every connected agent appears in cycle 2049.
+The home then returns one credit per cycle until every buffer slot has been
+offered. The AXI manager issues nothing until a request needs it, and the APB
+port answers from the first cycle after reset.
 
 An agent must start every credit counter of its own at zero after the home's
 reset and must return its SNP, RSP_OUT and DAT_OUT credits one per cycle once it
-is itself out of reset. A request sent in the first cycle in which the agent
-holds a credit is accepted.
+is itself out of reset. It returns no credit while the home's ``rst_ni`` is low,
+because the home would lose that credit and a later snoop to the agent would
+wait for it forever. A request sent in the first cycle in which the agent holds a
+credit is accepted.
 
 Ports
 -----
@@ -422,7 +426,8 @@ undefined.
 * An agent has at most one request outstanding per line. A request is
   outstanding from the cycle it is sent until its last completion message
   (CompData, Comp or CompDBIDResp as listed below) is received, and, for reads,
-  CleanUnique and MakeUnique, until CompAck is sent.
+  CleanUnique and MakeUnique, until CompAck is sent. The next request to the
+  line may be sent in the cycle of that CompAck.
 * ReadShared and ReadUnique are sent only for a line in I. An agent in S, O or M
   gains write permission with CleanUnique or MakeUnique.
 * WriteBackFull and WriteCleanFull are sent only from M or O. Evict is sent
@@ -433,9 +438,10 @@ undefined.
 * E and S lines may be dropped without a request. Agents should send Evict so
   that the SF stays precise.
 * After MakeUnique completes the agent writes the whole line.
-* On CompData for a CleanUnique, an agent that still holds the line (S or O) keeps
-  its own data and goes to M if it was in O or the grant is M, and to E
-  otherwise. An agent that lost the line takes the data and the granted state.
+* On Comp or CompData for a CleanUnique, an agent that still holds the line (S
+  or O) keeps its own data and goes to M if it was in O or the grant is M, and
+  to E otherwise. An agent that lost the line takes the data and the granted
+  state.
 * An agent sends CompAck for every CompData or Comp of a ReadShared,
   ReadUnique, CleanUnique or MakeUnique, and for no other completion.
 
@@ -706,9 +712,10 @@ arrived and any write holds its write-tracking entry. They have no CompAck.
 Evict is completed with Comp and has no CompAck. When the line has no
 transaction in progress, Evict is completed in the pipeline without a tracker.
 CleanShared, CleanInvalid and MakeInvalid are completed with Comp and have no
-CompAck. An atomic completes when its CompData has been sent and its memory write
-holds its write-tracking entry, or, after a memory read error, when its CompData
-has been sent.
+CompAck. An atomic completes when its CompData is queued for DAT_OUT and its
+memory write holds its write-tracking entry, or, after a memory read error, when
+its CompData is queued for DAT_OUT. The line is released then, so the CompData can
+reach the requester after a later request to the line has completed.
 
 An atomic is answered with CompDBIDResp once the home holds a data buffer for it,
 and its ``trk`` names the tracker that takes the operand. The agent then sends
@@ -1064,8 +1071,10 @@ Memory port
    * - Ordering
      - AR or AW to a line with a write awaiting B waits for that B
    * - R error
-     - CompData carries ``err`` and ``ERR_MEM_READ`` is logged with the line
-       address. In an atomic or a merge the write is also not made
+     - A CompData beat passed from R carries ``err`` when its own R beat had an
+       error, and the requester treats the message as failed when either beat
+       carries ``err``. One ``ERR_MEM_READ`` is counted per line read, with the byte
+       address of the line. In an atomic or a merge the write is also not made
    * - B error
      - ``ERR_MEM_WRITE`` is logged, nothing else changes
 
@@ -1357,12 +1366,13 @@ check applies to the value after the byte strobes are merged. ``CLASS_RESERVE`` 
 
 ``ERR_STATUS`` logs the first error while ``valid`` is clear. ``multiple`` is set
 once a second error has been counted since the log was last armed, including two
-counted in one cycle. Writing 1 to bit 0 clears the whole log, including
-``ERR_ADDR_LO`` and ``ERR_ADDR_HI``, and arms it again. A write to ``ERR_COUNT`` with any byte strobe set clears it. Writing 1
-to ``IRQ_STATUS[0]`` clears it. An error counted in the cycle of any of these writes
-is kept: it is logged, counted from zero, or sets ``IRQ_STATUS[0]`` again.
-``irq_o`` is high while ``IRQ_STATUS[0]`` and ``IRQ_ENABLE[0]`` are both set, with
-no further delay.
+counted in one cycle. Only bit 0 is write-1-to-clear. Writing 1 to it clears the
+whole log, including ``ERR_ADDR_LO`` and ``ERR_ADDR_HI``, and arms it again, and the
+other bits ignore writes. A write to ``ERR_COUNT`` with any byte strobe set clears
+it. Writing 1 to ``IRQ_STATUS[0]`` clears it. An error counted in the cycle of any
+of these writes is kept: it is logged, counted from zero, or sets ``IRQ_STATUS[0]``
+again. ``irq_o`` is high while ``IRQ_STATUS[0]`` and ``IRQ_ENABLE[0]`` are both set,
+with no further delay.
 
 Errors
 ------
@@ -1490,11 +1500,11 @@ is ``ERR_NOT_SNOOPED``, also when the tracker's transaction sent no snoop.
 The logged source is the agent that sent the flit, the requester for
 ``ERR_MEM_READ`` (``NumAgents`` for the I/O port), and 0 for ``ERR_MEM_WRITE``, except
 ``NumAgents`` for the write of an I/O line operation. The logged address is the
-request's address for an error on REQ, the line of the named tracker for ``ERR_NOT_SNOOPED``, for ``ERR_BAD_ACK`` (the line it held last, if it is
-idle) and for the memory errors, and 0 for every other error. A snoop response that
-names a live tracker which did not snoop its agent is ``ERR_NOT_SNOOPED``, also when
-the tracker's request sent no snoop at all, and the line logged is that of the
-request the tracker serves when the response is checked.
+request's address for an error on REQ, the byte address of the line of the named
+tracker for ``ERR_NOT_SNOOPED``, for ``ERR_BAD_ACK`` (the line it held last, if it is
+idle) and for the memory errors, and 0 for every other error. For
+``ERR_NOT_SNOOPED`` the line is that of the request the tracker serves when the
+response is checked.
 
 When several errors are found in one cycle, the log takes the first in this order:
 REQ (ingress), RSP_IN, snoop responses, CompAck and memory read errors, DAT_IN, and
@@ -1515,8 +1525,10 @@ Disconnect then proceeds in this order, and ``CONNECT_BUSY`` is set from the wri
 until the last step:
 
 #. Requests from the agent that hold no grant receive an error completion and are
-   logged as ``ERR_DISCONNECTED``. A grant that is owed or issued counts as an
-   outstanding transaction, so grants are still issued and honoured.
+   logged as ``ERR_DISCONNECTED``. This applies from the cycle after the access
+   cycle of the write that clears the bit, and a request sent up to that access
+   cycle is served. A grant that is owed or issued counts as an outstanding
+   transaction, so grants are still issued and honoured.
 #. The home waits until the agent has no request in its REQ buffer, no grant owed or
    issued, no live transaction, no snoop response owed and no RSP_OUT message waiting
    for it.
@@ -1544,7 +1556,8 @@ sets), and it passes no set that an older pass is still changing.
 
 A disconnected agent holds no credit on either side. It must clear its own counters
 when it is disconnected, so a later connect starts both sides from zero and offers
-each credit once. A connect requested while a disconnect is in progress starts once
-the disconnect has completed. Any flit from a disconnected agent is dropped and
-logged as ``ERR_DISCONNECTED``, and credit pulses from it are ignored. A reset during
-a sweep leaves every agent connected and the SF invalid, as any reset does.
+each credit once. Software sets an agent's bit only once its ``CONNECT_STATUS`` bit
+reads 0 and the agent has cleared its own counters. Any flit from a disconnected
+agent is dropped and logged as ``ERR_DISCONNECTED``, and credit pulses from it are
+ignored. A reset during a sweep leaves every agent connected and the SF invalid, as
+any reset does.
