@@ -62,6 +62,7 @@ package nhn_tb_dma_pkg;
     // SLVERR allowed on a served burst, because a memory error was injected on one of its lines
     bit err_allowed;
     int unsigned serial;
+    bit b_checked;
 
     function int beats();
       return int'(len) + 1;
@@ -409,6 +410,7 @@ package nhn_tb_dma_pkg;
           void'(w_q.pop_front());
         end
       end
+      if (bvalid) check_b_order(bid);
       if (bvalid && bready) take_b(bid, bresp);
       if (rvalid && rready) take_r(rid, rdata, rresp, rlast);
       if (reads_open > IoMaxOutstanding / 2 || writes_open > IoMaxOutstanding / 2)
@@ -448,6 +450,20 @@ package nhn_tb_dma_pkg;
         foreach (burst.segments[k]) model.note(burst.segments[k].line);
       end
       if (verbose) $display("%0d DMA accepted %s", now, burst.text());
+    endfunction
+
+    // B waits until every agent has answered the invalidation of each line of the burst
+    function void check_b_order(io_id_t bid);
+      nhn_tb_io_burst burst;
+      if (write_open[bid].size() == 0 || write_open[bid][0].b_checked) return;
+      burst = write_open[bid][0];
+      burst.b_checked = 1;
+      foreach (burst.segments[k]) begin
+        string early = model.io_b_early(burst.segments[k].line, burst.segments[k].tag, now);
+        if (early != "")
+          fail($sformatf("I/O B for %s while line %h is not yet invalidated: %s", burst.text(),
+                         burst.segments[k].line, early));
+      end
     endfunction
 
     function void take_b(io_id_t bid, logic [1:0] bresp);

@@ -153,6 +153,16 @@ package nhn_tb_pkg;
     bit placed;
   } io_write_t;
 
+  // a SnpMakeInvalid that only an I/O write can have sent, and the cycle its response reached
+  // the home (0 while unanswered)
+  typedef struct {
+    int agent;
+    trk_t trk;
+    line_t line;
+    longint unsigned arrived;
+    longint unsigned answered;
+  } io_inval_t;
+
   // a MakeUnique completed while an I/O write of the line could already be at the home
   typedef struct {
     longint unsigned cycle;
@@ -193,6 +203,9 @@ package nhn_tb_pkg;
 
     // last SnpMakeInvalid of the line that only an I/O write can have sent
     longint unsigned io_snoop[line_t];
+
+    // such SnpMakeInvalid snoops, kept until a few cycles after their response
+    io_inval_t io_invals[$];
 
     int unsigned io_placed;
     int unsigned io_before_full;
@@ -237,6 +250,49 @@ package nhn_tb_pkg;
       doomed[line] = now;
     endfunction
 
+    // The line write that sent it belongs to a burst still waiting for B, because B waits for
+    // every answer to the line's invalidation.
+    function void io_invalidation(line_t line, int agent, trk_t trk);
+      bit waiting = 0;
+      if (io_pending.exists(line))
+        foreach (io_pending[line][k]) if (io_pending[line][k].ready != 0) waiting = 1;
+      if (!waiting)
+        fail($sformatf("agent %0d got a SnpMakeInvalid of line %h after the B of every I/O write to it",
+                       agent, line));
+      io_invals.push_back('{agent: agent, trk: trk, line: line, arrived: now, answered: 0});
+    endfunction
+
+    function void io_answered(int agent, trk_t trk, longint unsigned cycle);
+      foreach (io_invals[k]) begin
+        if (io_invals[k].agent == agent && io_invals[k].trk == trk && io_invals[k].answered == 0) begin
+          io_invals[k].answered = cycle;
+          break;
+        end
+      end
+      for (int k = io_invals.size() - 1; k >= 0; k--)
+        if (io_invals[k].answered != 0 && io_invals[k].answered + 4 < cycle) io_invals.delete(k);
+    endfunction
+
+    // An I/O B seen in this cycle for the write of the line with this tag. A SnpMakeInvalid
+    // still unanswered was sent for this write or an older one, which had to complete first,
+    // unless a younger write of the line has its data in and may already be at the home.
+    function string io_b_early(line_t line, int unsigned tag, longint unsigned cycle);
+      if (io_pending.exists(line))
+        foreach (io_pending[line][k])
+          if (io_pending[line][k].tag > tag && io_pending[line][k].ready != 0) return "";
+      foreach (io_invals[k]) begin
+        if (io_invals[k].line != line) continue;
+        if (io_invals[k].answered == 0)
+          return $sformatf("agent %0d has not answered the SnpMakeInvalid (tracker %0d) it got in cycle %0d",
+                           io_invals[k].agent, io_invals[k].trk, io_invals[k].arrived);
+        if (io_invals[k].answered >= cycle)
+          return $sformatf("agent %0d answers the SnpMakeInvalid (tracker %0d) it got in cycle %0d only in cycle %0d",
+                           io_invals[k].agent, io_invals[k].trk, io_invals[k].arrived,
+                           io_invals[k].answered);
+      end
+      return "";
+    endfunction
+
     function bit live(line_t line, longint unsigned since);
       return !(doomed.exists(line) && since <= doomed[line]);
     endfunction
@@ -268,6 +324,7 @@ package nhn_tb_pkg;
       full_writes.delete();
       doomed.delete();
       io_snoop.delete();
+      io_invals.delete();
       if (atomic_ref != null) atomic_ref.clear();
     endfunction
 
@@ -539,6 +596,7 @@ package nhn_tb_pkg;
     int unsigned rspo_slots = 4;
     int unsigned dato_slots = 4;
     snp_flit_t snp_q[$];
+    longint unsigned snp_arrival[$];
     rspo_flit_t rspo_q[$];
     dato_flit_t dato_q[$];
     int snp_given;
@@ -572,6 +630,8 @@ package nhn_tb_pkg;
     int unsigned credit_busy_pct;
     int unsigned send_busy_pct;
     bit hold_snp;
+    // cycles from a snoop's arrival until it is taken
+    int unsigned snp_delay;
     bit hold_snp_resp;
     longint unsigned snp_resp_release;
     bit hold_ack;
@@ -629,6 +689,7 @@ package nhn_tb_pkg;
       foreach (grants[k]) grants[k] = 0;
       fill_order.delete();
       snp_q.delete();
+      snp_arrival.delete();
       rspo_q.delete();
       dato_q.delete();
       rspi_out.delete();
@@ -1286,9 +1347,12 @@ package nhn_tb_pkg;
         if (snp_given <= 0) fail($sformatf("%s: SNP flit without credit", name()));
         snp_given--;
         snp_q.push_back(snp);
+        snp_arrival.push_back(now);
         snp_log.push_back('{flit: snp, cycle: now});
-        if (snp.opcode == SNP_MAKE_INVALID && !owner.request_sent(snp.line, id))
+        if (snp.opcode == SNP_MAKE_INVALID && !owner.request_sent(snp.line, id)) begin
           model.io_snooped(snp.line);
+          model.io_invalidation(snp.line, id, snp.trk);
+        end
         if (verbose)
           $display(
               "%0d %s SNP op %0d fwd %0d line %h trk %0d to %0d txn %0d",
@@ -1346,7 +1410,8 @@ package nhn_tb_pkg;
 
       // sink inbound flits
       if (snp_q.size() > 0) begin
-        if (!hold_snp && !chance(snp_busy_pct)) begin
+        if (!hold_snp && now >= snp_arrival[0] + snp_delay && !chance(snp_busy_pct)) begin
+          void'(snp_arrival.pop_front());
           handle_snoop(snp_q.pop_front());
           snp_owed++;
         end else begin
@@ -1498,6 +1563,7 @@ package nhn_tb_pkg;
                   rspi_flit.dirty
               );
             ack_sent(rspi_flit);
+            if (rspi_flit.opcode == RSPI_SNP_RESP) model.io_answered(id, rspi_flit.trk, now + 1);
             rspi_out.delete(k);
             rspi_is_snp.delete(k);
             rspi_credits--;
