@@ -21,6 +21,7 @@ package nhn_tb_io_test_pkg;
       if (is_top_test(name)) return top_cycle_limit(name);
       if (is_order_test(name)) return order_cycle_limit(name);
       if (is_io_reserve_test(name)) return io_reserve_cycle_limit(name);
+      if (is_late_snoop_test(name)) return 60000;
       return super.test_cycle_limit(name);
     endfunction
 
@@ -908,12 +909,14 @@ package nhn_tb_io_test_pkg;
     `include "nhn_tb_top_tests.svh"
     `include "nhn_tb_order_tests.svh"
     `include "nhn_tb_io_reserve_tests.svh"
+    `include "nhn_tb_io_late_snoop_tests.svh"
 
     virtual task run_test(string name);
       bit found;
       run_top_test(name, found);
       if (!found) run_order_test(name, found);
       if (!found) run_io_reserve_test(name, found);
+      if (!found) run_late_snoop_test(name, found);
       if (found) return;
       case (name)
         "io_bursts": test_io_bursts();
