@@ -2,7 +2,7 @@
       case (name)
         "chain_behind_freeing_eviction", "reg_access", "reg_first_cycle", "err_log_kinds",
             "err_log_second_req", "err_log_second_evict", "err_log_same_cycle", "connect_sequence", "connect_mission", "connect_many",
-            "connect_reset":
+            "connect_reset", "connect_evict_churn", "connect_evict_holder", "evict_request_no_error":
         return 1;
         default: return 0;
       endcase
@@ -11,7 +11,9 @@
     function int unsigned ctl_cycle_limit(string name);
       case (name)
         "chain_behind_freeing_eviction": return 150000;
-        "connect_sequence", "connect_mission", "connect_many", "connect_reset": return 250000;
+        "connect_sequence", "connect_mission", "connect_many", "connect_reset", "connect_evict_churn",
+            "connect_evict_holder":
+        return 250000;
         default: return 60000;
       endcase
     endfunction
@@ -29,6 +31,9 @@
         "connect_mission": test_connect_mission();
         "connect_many": test_connect_many();
         "connect_reset": test_connect_reset();
+        "connect_evict_churn": test_connect_evict_churn(0);
+        "connect_evict_holder": test_connect_evict_churn(1);
+        "evict_request_no_error": test_evict_request_no_error();
         default: fail($sformatf("unknown test %s", name));
       endcase
     endtask
@@ -1116,4 +1121,136 @@
       wait_cycles(1500);
       finish_traffic();
       expect_no_report("connects around resets");
+    endtask
+
+    // three sets with three times as many lines as they have ways, as the only random lines
+    function void churn_pools(int unsigned first_set, output line_t lines[$]);
+      lines.delete();
+      for (int s = 0; s < 3; s++)
+        for (int k = 0; k < 3 * SfWays; k++) lines.push_back(line_at(first_set + 7 * s, 60 + k));
+      hot_lines = lines;
+      hot_set_lines = lines;
+      pool_lines = lines;
+    endfunction
+
+    function int unsigned snoops_since(int a, snp_op_e op, longint unsigned since);
+      int unsigned count = 0;
+      foreach (env.agents[a].snp_log[k])
+        if (env.agents[a].snp_log[k].cycle >= since && env.agents[a].snp_log[k].flit.opcode == op)
+          count++;
+      return count;
+    endfunction
+
+    // Agent 0 leaves while the other agents keep missing in three sets, so eviction trackers
+    // are taken and freed throughout its disconnect. With as_holder set, agent 0 first reads a
+    // way of every set and drops the lines silently, so it is still listed and the
+    // back-invalidations snoop it during its drain, which it answers late with a miss.
+    task test_connect_evict_churn(bit as_holder);
+      line_t lines[$];
+      longint unsigned start;
+      int unsigned evictions = 0;
+      int unsigned own_snoops;
+      int unsigned waited;
+      nhn_tb_txn txn;
+      wait_init();
+      set_irq_enable(1);
+      traffic_knobs(5, 5, 90, 5);
+      churn_pools(SfSets - 40, lines);
+      exercise(mask(0), 150);
+      if (as_holder) begin
+        foreach (lines[k]) begin
+          if (k % (3 * SfWays) >= SfWays) continue;
+          run(0, REQ_READ_SHARED, lines[k], txn);
+          run(1, REQ_READ_SHARED, lines[k], txn);
+        end
+      end
+      quiesce(0, as_holder);
+      if (as_holder) env.agents[0].snp_delay = 40;
+
+      traffic_random = 1;
+      if (!as_holder) wait_cycles(1000);
+      start = now;
+      write_connect(mask(0), 0);
+      if (as_holder) begin
+        wait_cycles(500);
+        $display("RESULT leaving agent back-invalidated %0d times in the first 500 cycles of its disconnect",
+                 snoops_since(0, SNP_CLEAN_INVALID, start));
+      end
+      wait_disconnected(mask(0), waited);
+      for (int a = 1; a < NumAgents; a++) evictions += snoops_since(a, SNP_CLEAN_INVALID, start);
+      own_snoops = snoops_since(0, SNP_CLEAN_INVALID, start);
+      $display("RESULT disconnect under evictions took %0d cycles, %0d back-invalidations of other agents, %0d of agent 0",
+               waited, evictions, own_snoops);
+      if (evictions < 20) fail("case not reached: too few back-invalidations during the disconnect");
+      if (as_holder && own_snoops == 0)
+        fail("case not reached: no back-invalidation snooped the leaving agent");
+      env.agents[0].snp_delay = 0;
+
+      wait_cycles(1000);
+      connect_agents(mask(0));
+      exercise(mask(0), 160);
+      finish_traffic();
+      apb_expect(RegErrCount, 32'h0, '1, "disconnect under evictions");
+      expect_irq(0, "disconnect under evictions");
+      expect_no_report("disconnect under evictions");
+    endtask
+
+    // A connected agent 0 sends a legal request to a line while an eviction tracker is
+    // back-invalidating it, or in the cycles around the one in which the miss takes that tracker.
+    // The request waits behind the eviction and is not a second request of agent 0, whatever
+    // source the eviction tracker shows.
+    task request_behind_eviction(req_op_e op, int gap, int unsigned set);
+      nhn_tb_txn txn;
+      nhn_tb_txn pins[$];
+      nhn_tb_txn miss;
+      nhn_tb_txn probe;
+      int holder = 1;
+      int pinner = 2;
+      int requester = 3;
+      line_t victim = line_at(set, SfWays);
+      longint unsigned start;
+      string what = $sformatf("opcode %0d of agent 0 %0d cycles after a miss that evicts its line",
+                              op, gap);
+
+      // every way but the victim's pinned by a held snoop response
+      for (int way = 0; way < SfWays; way++) run(holder, REQ_READ_SHARED, line_at(set, 1 + way), txn);
+      env.agents[holder].hold_snp_resp = 1;
+      for (int way = 0; way < SfWays - 1; way++)
+        pins.push_back(issue(pinner, REQ_READ_SHARED, line_at(set, 1 + way)));
+      foreach (pins[k]) wait_sent(pins[k]);
+      wait_cycles(100);
+
+      // the miss evicts the victim, whose holder sits on the SnpCleanInvalid
+      mark_snoops(victim);
+      start = now + 8;
+      miss = issue_at(requester, REQ_READ_SHARED, line_at(set, 1 + SfWays), start);
+      probe = issue_at(0, op, victim, start + longint'(gap));
+      wait_sent(miss);
+      wait_sent(probe);
+      wait_cycles(100);
+      if (gap > 0 && !snooped_with(holder, victim, SNP_CLEAN_INVALID, 0))
+        fail($sformatf("case not reached: %s: the victim was not back-invalidated", what));
+      if (gap >= 8 && probe.done) fail($sformatf("%s: completed while the eviction waited", what));
+
+      env.agents[holder].hold_snp_resp = 0;
+      wait_done(probe);
+      wait_done(miss);
+      foreach (pins[k]) wait_done(pins[k]);
+      if (probe.err) fail($sformatf("%s: answered with an error", what));
+      if (gap > 0 && op inside {REQ_READ_SHARED, REQ_READ_UNIQUE}) expect_grant(probe, CS_E, 1, what);
+      wait_cycles(20);
+      apb_expect(RegErrCount, 32'h0, '1, what);
+      wait_quiet(20000);
+    endtask
+
+    task test_evict_request_no_error();
+      req_op_e ops[3] = '{REQ_READ_UNIQUE, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
+      int gaps[10] = '{-2, -1, 0, 1, 2, 3, 4, 6, 8, 20};
+      wait_init();
+      set_irq_enable(1);
+      foreach (gaps[k]) request_behind_eviction(REQ_READ_SHARED, gaps[k], 620 + k);
+      foreach (ops[k]) request_behind_eviction(ops[k], 20, 640 + k);
+      finish_traffic();
+      expect_irq(0, "requests behind evictions");
+      expect_no_report("requests behind evictions");
     endtask
