@@ -1445,9 +1445,11 @@ An I/O line write is placed at its own memory write. The model takes the first m
 write of the line, after the last W beat of that line, whose data equals the write's
 bytes merged into the line's value. Every memory write of the line seen before it
 belongs to a request ordered ahead of it (interface specification, Line operations).
-Copies that agents hold at that point still wait for the write's invalidation, so they
-are compared only by the final check of a test. The burst's B only retires the write, and a write that
-reaches B without a memory write fails unless its merge was suppressed by a read error.
+The agents that the write snooped have answered its invalidation by then, and at the
+burst's B the testbench checks that every agent has answered the SnpMakeInvalid of each
+of its lines. Agent copies are compared only by the final check of a test. The burst's
+B otherwise only retires the write, and a write that reaches B without a memory write
+fails unless its merge was suppressed by a read error.
 
 A MakeUnique that completes while the line write's memory write is still queued at the
 home can be ordered on either side of it, because that order is free (Line operations).
