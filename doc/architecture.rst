@@ -507,7 +507,9 @@ trackers do not cover the new pass's own possible eviction, every older pass in
 P1 to P3 that may take a tracker, and one parked replay. Without this a stream of
 new misses keeps taking the tracker that a replay waiting for an eviction tracker
 was woken for, and with the SF full in the small build the same replay could park
-ten times in a row.
+ten times in a row. An eviction tracker taken at P4 counts as live in that cycle,
+as it does in the counts of the ingress, although the eviction mask of the
+trackers shows it only from the next cycle.
 
 Atomics and merges
 ------------------

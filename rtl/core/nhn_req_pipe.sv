@@ -292,8 +292,12 @@ module nhn_req_pipe
       end
     end
   end
-  // live eviction trackers are busy, so the two masks never overlap
-  assign spare_count = count_spare(free_trk | trk_evict_i);
+  // An eviction tracker taken at P4 is counted as live in that cycle, because the eviction mask of
+  // the trackers shows it only from the next.
+  trk_mask_t p4_evict_mask;
+
+  assign p4_evict_mask = p4_act_q.evict_valid ? p4_take_mask : '0;
+  assign spare_count   = count_spare(free_trk | trk_evict_i | p4_evict_mask);
 
   // A chained Evict takes a tracker at P3 only outside the eviction reserve. While one sits in
   // P3, P0 allocates only if both fit, because the ingress admitted the new pass without it.
