@@ -62,6 +62,10 @@ export CORE_AREA = 1.08 1.08 90.936 198.72
 export MACRO_PLACEMENT_TCL = $(NHN_ROOT)/syn/macro_place.tcl
 export MACRO_PLACE_HALO = 4 4
 export PLACE_PINS_ARGS = -exclude left:0-172 -exclude right:0-172 -exclude bottom:0-26 -exclude bottom:66-93
+# Its clock tree reaches the registers behind its inputs late, so hold repair with the
+# 20 ps margin reached the resizer's buffer limit (1,548 buffers, -21 ps left); it is
+# repaired to zero slack.
+export HOLD_SLACK_MARGIN = 0
 endif
 
 # At the fast corner the clock tree of nhn_data_path reaches its registers about 240 ps
