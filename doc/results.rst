@@ -1135,7 +1135,7 @@ Regression
 ----------
 
 ``make regress`` runs every random test of both builds on 20 seeds from seed 101. The
-list now has 34 random tests, 680 runs for 20 seeds, and no ``make regress`` of that
+list now has 36 random tests, 720 runs for 20 seeds, and no ``make regress`` of that
 list has been run. The last whole run was made on the RTL of commit be8ea88 with
 ``make regress JOBS=3``, when the list had 32 random tests. It passed 640 of 640 runs
 (seeds 101 to 120) in 38 min 47 s while a synthesis, two layout jobs and CI ran beside

@@ -188,6 +188,8 @@ package nhn_tb_dma_pkg;
     int unsigned random_unserved_pct = 0;
     int unsigned random_max_open = 12;
     int unsigned random_max_beats = 64;
+    // share of writes sent as whole aligned lines
+    int unsigned random_line_pct = 0;
     io_id_t random_ids[$];
     line_t random_lines[$];
 
@@ -201,6 +203,13 @@ package nhn_tb_dma_pkg;
     int unsigned bursts_aborted;
     int unsigned slverr_seen;
     int unsigned read_error_lines;
+
+    // line writes and bursts whose B came after an invalidation answered at least held_min
+    // cycles after it arrived
+    int unsigned held_min;
+    int unsigned held_lines;
+    int unsigned held_bursts;
+    longint unsigned held_max;
 
     // memory errors are drawn at random, so SLVERR is taken where one hit a line of the burst,
     // and writes cover whole lines so that no merge can be suppressed
@@ -350,9 +359,11 @@ package nhn_tb_dma_pkg;
         if (chance(10)) beats = int'(room);
         if (beats > 256) beats = 256;
       end
-      if (write && errors_random) begin
+      if (write && (errors_random || (random_line_pct > 0 && chance(random_line_pct)))) begin
+        int unsigned left = PageBytes / LineBytes - int'(line % (PageBytes / LineBytes));
         addr  = {line, LineOffW'(0)};
         beats = 4 * int'(pick(1, 4));
+        if (beats > 4 * int'(left)) beats = 4 * int'(left);
         return make(write, id, addr, beats, 4, BurstIncr, 4'($urandom));
       end
       burst = make(write, id, addr, beats, size, kind, 4'($urandom));
@@ -486,12 +497,25 @@ package nhn_tb_dma_pkg;
         fail($sformatf("I/O %s answered with B %0d", burst.text(), bresp));
       end
       if (bresp == RespSlverr) slverr_seen++;
+      count_held(burst);
       foreach (burst.segments[k]) begin
         model.io_commit(burst.segments[k].line, burst.segments[k].tag,
                         burst.segments[k].suppressed);
         write_lines_done++;
       end
       complete(burst);
+    endfunction
+
+    function void count_held(nhn_tb_io_burst burst);
+      bit held = 0;
+      foreach (burst.segments[k]) begin
+        longint unsigned cycles = model.io_write_held(burst.segments[k].line, burst.segments[k].tag);
+        if (cycles > held_max) held_max = cycles;
+        if (held_min == 0 || cycles < held_min) continue;
+        held_lines++;
+        held = 1;
+      end
+      if (held) held_bursts++;
     endfunction
 
     function void take_r(io_id_t rid, io_beat_t data, logic [1:0] resp, bit last);

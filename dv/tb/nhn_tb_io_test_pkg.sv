@@ -826,7 +826,7 @@ package nhn_tb_io_test_pkg;
     endtask
 
     // random agent traffic with I/O bursts on the same lines
-    task test_random_io(bit backpressure, bit with_reset);
+    task test_random_io(bit backpressure, bit with_reset, bit slow_snoops = 0);
       int unsigned length = (NumAgents > 4) ? 6000 : 8000;
       setup_pools();
       if (backpressure) begin
@@ -842,6 +842,7 @@ package nhn_tb_io_test_pkg;
       dma.random_lines = {hot_lines, hot_set_lines, pool_lines};
       for (int k = 0; k < int'(IoIds); k++) dma.random_ids.push_back(io_id_t'(k));
       dma.random_unserved_pct = 3;
+      if (slow_snoops) slow_snoop_knobs();
       wait_init();
       traffic_random = 1;
       dma.random_on  = 1;
@@ -868,9 +869,51 @@ package nhn_tb_io_test_pkg;
         dma.random_on  = 1;
         wait_cycles(length / 2);
       end
-      io_run_until(50);
+      io_run_until(slow_snoops ? SlowSnoopBursts : 50);
       io_drain(40000);
       io_finish();
+      if (slow_snoops) slow_snoop_report();
+    endtask
+
+    localparam int unsigned SlowSnoopGroups = 6;
+    localparam int unsigned SlowSnoopBursts = 200;
+    localparam int unsigned SlowSnoopFloor = 20;
+
+    // Each agent holds its own share of snoops for a long random time, and the I/O port and the
+    // agents work on a few groups of four consecutive lines, so that many line writes, also of
+    // multi-line bursts, reach B only after a late answer to their SnpMakeInvalid.
+    task slow_snoop_knobs();
+      pool_lines.delete();
+      for (int k = 0; k < int'(SlowSnoopGroups); k++) begin
+        line_t base = line_at(($urandom % SfSets) & ~32'h3, 100 + ($urandom % 64));
+        for (int n = 0; n < 4; n++) pool_lines.push_back(base + line_t'(n));
+      end
+      foreach (env.agents[a]) begin
+        env.agents[a].snp_slow_pct = pick(10, 50);
+        env.agents[a].snp_slow_min = pick(50, 150);
+        env.agents[a].snp_slow_max = pick(env.agents[a].snp_slow_min + 100, 400);
+        $display("RESULT agent %0d holds %0d%% of its snoops for %0d to %0d cycles", a,
+                 env.agents[a].snp_slow_pct, env.agents[a].snp_slow_min,
+                 env.agents[a].snp_slow_max);
+      end
+      dma.random_lines = {hot_lines, pool_lines};
+      dma.random_write_pct = 60;
+      dma.random_line_pct = 70;
+      dma.random_max_beats = 16;
+      dma.held_min = mem_lat_max;
+    endtask
+
+    // A line write counts when an answer to its invalidation came at least mem_lat_max cycles
+    // after the snoop, which is twice the longest memory write response, so its B would have
+    // come before the answer had the home not waited for it.
+    task slow_snoop_report();
+      int unsigned held = 0;
+      foreach (env.agents[a]) held += env.agents[a].snp_slow_count;
+      $display("RESULT slow_snoops held %0d, line writes answered late %0d in %0d bursts (at least %0d cycles, longest %0d)",
+               held, dma.held_lines, dma.held_bursts, dma.held_min, dma.held_max);
+      if (dma.held_lines < SlowSnoopFloor)
+        fail($sformatf("case not reached: %0d line writes had an invalidation answered %0d or more cycles late, fewer than %0d",
+                       dma.held_lines, dma.held_min, SlowSnoopFloor));
     endtask
 
     // random agent and I/O traffic with memory read and write errors
@@ -937,6 +980,7 @@ package nhn_tb_io_test_pkg;
         "random_io_bp": test_random_io(1, 0);
         "random_io_reset": test_random_io(1, 1);
         "random_io_err": test_random_io_err();
+        "random_io_slow_snoop": test_random_io(0, 0, 1);
         default: super.run_test(name);
       endcase
     endtask

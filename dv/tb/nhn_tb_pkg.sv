@@ -14,7 +14,7 @@ package nhn_tb_pkg;
   function automatic void fail(string msg);
     error_count++;
     if (error_count == 1) first_error = msg;
-    if (error_count <= 20) $display("ERROR cycle %0d: %s", now, msg);
+    if (error_count <= 20 || verbose) $display("ERROR cycle %0d: %s", now, msg);
   endfunction
 
   function automatic bit chance(int unsigned percent);
@@ -152,16 +152,18 @@ package nhn_tb_pkg;
     longint unsigned accepted;
     longint unsigned ready;
     bit placed;
+    longint unsigned held;
   } io_write_t;
 
-  // a SnpMakeInvalid that only an I/O write can have sent, and the cycle its response reached
-  // the home (0 while unanswered)
+  // a SnpMakeInvalid that only an I/O write can have sent, the cycle its response reached the
+  // home (0 while unanswered), and the tag of the line write it is taken to belong to (-1 if none)
   typedef struct {
     int agent;
     trk_t trk;
     line_t line;
     longint unsigned arrived;
     longint unsigned answered;
+    int tag;
   } io_inval_t;
 
   // a MakeUnique completed while an I/O write of the line could already be at the home
@@ -260,13 +262,39 @@ package nhn_tb_pkg;
       if (!waiting)
         fail($sformatf("agent %0d got a SnpMakeInvalid of line %h after the B of every I/O write to it",
                        agent, line));
-      io_invals.push_back('{agent: agent, trk: trk, line: line, arrived: now, answered: 0});
+      io_invals.push_back('{agent: agent, trk: trk, line: line, arrived: now, answered: 0,
+                            tag: io_executing(line)});
+    endfunction
+
+    // The port sends a line's writes one at a time in AW order, each after the memory write of
+    // the one before, so the write at the home is the oldest one with its data in and no memory
+    // write seen.
+    function int io_executing(line_t line);
+      if (io_pending.exists(line))
+        foreach (io_pending[line][k])
+          if (!io_pending[line][k].placed && io_pending[line][k].ready != 0)
+            return int'(io_pending[line][k].tag);
+      return -1;
+    endfunction
+
+    // cycles the slowest answer to the write's invalidations took
+    function longint unsigned io_write_held(line_t line, int unsigned tag);
+      if (io_pending.exists(line))
+        foreach (io_pending[line][k]) if (io_pending[line][k].tag == tag) return io_pending[line][k].held;
+      return 0;
     endfunction
 
     function void io_answered(int agent, trk_t trk, longint unsigned cycle);
       foreach (io_invals[k]) begin
         if (io_invals[k].agent == agent && io_invals[k].trk == trk && io_invals[k].answered == 0) begin
+          line_t line = io_invals[k].line;
+          longint unsigned held = cycle - io_invals[k].arrived;
           io_invals[k].answered = cycle;
+          if (io_pending.exists(line))
+            foreach (io_pending[line][n])
+              if (int'(io_pending[line][n].tag) == io_invals[k].tag &&
+                  io_pending[line][n].held < held)
+                io_pending[line][n].held = held;
           break;
         end
       end
@@ -355,7 +383,7 @@ package nhn_tb_pkg;
 
     function void io_write(line_t line, line_data_t data, line_strb_t strobe, int unsigned tag);
       io_pending[line].push_back('{data: data, strobe: strobe, tag: tag, accepted: now, ready: 0,
-                                   placed: 0});
+                                   placed: 0, held: 0});
     endfunction
 
     // the last W beat of the write's line, before which it cannot reach the home
@@ -598,6 +626,7 @@ package nhn_tb_pkg;
     int unsigned dato_slots = 4;
     snp_flit_t snp_q[$];
     longint unsigned snp_arrival[$];
+    int unsigned snp_extra[$];
     rspo_flit_t rspo_q[$];
     dato_flit_t dato_q[$];
     int snp_given;
@@ -633,6 +662,11 @@ package nhn_tb_pkg;
     bit hold_snp;
     // cycles from a snoop's arrival until it is taken
     int unsigned snp_delay;
+    // share of snoops held for a further snp_slow_min to snp_slow_max cycles
+    int unsigned snp_slow_pct;
+    int unsigned snp_slow_min;
+    int unsigned snp_slow_max;
+    int unsigned snp_slow_count;
     bit hold_snp_resp;
     longint unsigned snp_resp_release;
     bit hold_ack;
@@ -693,6 +727,7 @@ package nhn_tb_pkg;
       fill_order.delete();
       snp_q.delete();
       snp_arrival.delete();
+      snp_extra.delete();
       rspo_q.delete();
       dato_q.delete();
       rspi_out.delete();
@@ -1351,6 +1386,12 @@ package nhn_tb_pkg;
         snp_given--;
         snp_q.push_back(snp);
         snp_arrival.push_back(now);
+        if (snp_slow_pct > 0 && chance(snp_slow_pct)) begin
+          snp_extra.push_back(pick(snp_slow_min, snp_slow_max));
+          snp_slow_count++;
+        end else begin
+          snp_extra.push_back(0);
+        end
         snp_log.push_back('{flit: snp, cycle: now});
         if (snp.opcode == SNP_MAKE_INVALID && !owner.request_sent(snp.line, id)) begin
           model.io_snooped(snp.line);
@@ -1413,8 +1454,10 @@ package nhn_tb_pkg;
 
       // sink inbound flits
       if (snp_q.size() > 0) begin
-        if (!hold_snp && now >= snp_arrival[0] + snp_delay && !chance(snp_busy_pct)) begin
+        if (!hold_snp && now >= snp_arrival[0] + snp_delay + snp_extra[0] &&
+            !chance(snp_busy_pct)) begin
           void'(snp_arrival.pop_front());
+          void'(snp_extra.pop_front());
           handle_snoop(snp_q.pop_front());
           snp_owed++;
         end else begin

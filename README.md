@@ -164,7 +164,7 @@ The other checks of a release have these results.
 | netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 5179322 | pass |
 | lint of the large, small, formal and pnr builds | `make lint` | 65550f5 | pass |
 | CI, four jobs | `.ci/run` | 65550f5 | pass in 1,114 s at a load average of 7 to 14, with 322 of 324 tests (the two failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
-| random tests, 20 seeds | `make regress` | be8ea88 | 640 of 640 runs (the list then had 32 random tests, and now has 34) |
+| random tests, 20 seeds | `make regress` | be8ea88 | 640 of 640 runs (the list then had 32 random tests, and now has 36) |
 | bounded proof to 18 cycles and proof harness in Verilator | `make formal` | 65550f5 | pass |
 | k-induction of one active tracker per line | `make formal-prove` | 753c0aa | fails its induction step on `i_buffer_steps` |
 | k-induction of one active tracker per line on the pipeline and trackers | `make formal-one-active` | e307b74 | pass in 46 s, for trackers that were not refused |
@@ -230,6 +230,12 @@ items, one line each, with the figures.
 - At the fast corner (BC), OpenSTA reports that the timing arcs of the XOR and XNOR
   cells of the platform's FF library are not found in the SS library cells (STA-1111),
   so the fast-corner delays of those cells are in doubt.
+- `random_io_slow_snoop` fails in both builds on the testbench's single-writer rule.
+  When an agent holds its snoops late, the home stores the SnpUnique of a ReadUnique to
+  an S line and sends CompData E at once, so another agent holds E or M beside the old S
+  copy until the snoop arrives. The check counts the copy as gone only once the snoop
+  reaches the agent, and the specification does not say whether a stored snoop counts
+  as issued (Completion).
 - `.ci/run` took 19 minutes with four jobs at a load average of 7 to 14 and about 54
   minutes of CPU time, so on two cores it would take at least 27 minutes, close to the
   half-hour aim. No run on an idle machine or on two cores was measured.
