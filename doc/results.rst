@@ -11,18 +11,20 @@ Performance
 -----------
 
 ``make test`` prints each figure below as a ``TARGET`` or ``RESULT`` line. The figures
-of this section were measured on commit 86ed8c8 with the fixed-latency memory model
+of this section were measured on commit 9feea57 with the fixed-latency memory model
 (first R beat 120 cycles after AR, no backpressure). A streaming figure is the number of
 lines per cycle over a 3,000-cycle window, with every agent in class 0 (c1) or the
 agents spread over four classes (c4), on sequential (seq) or random (rand) addresses.
 The caches start either empty or full, and with the SF full every miss back-invalidates
-and every fill sends an Evict.
+and every fill sends an Evict. The window variants fill 128 consecutive sets by
+traffic, keep 16 misses in flight per agent to sets of that window, and send each Evict
+to a line outside it, after 1,500 cycles of warm-up.
 
 .. list-table::
    :header-rows: 1
    :widths: 46 14 14 26
 
-   * - Figure (``make test``, 86ed8c8)
+   * - Figure (``make test``, 9feea57)
      - Large
      - Small
      - Requirement
@@ -44,27 +46,45 @@ and every fill sends an Evict.
      - 0.45 / 0.11
    * - Streaming ReadShared, SF full, seq c1
      - 0.458
-     - 0.110
+     - 0.111
      - 0.45 / 0.11
    * - Streaming ReadShared, SF full, seq c4
      - 0.458
-     - 0.111
+     - 0.110
      - 0.45 / 0.11
    * - Streaming ReadShared, SF full, rand c1
-     - 0.456
-     - 0.111
+     - 0.457
+     - 0.112
      - 0.45 / 0.11
    * - Streaming ReadShared, SF full, rand c4
-     - 0.455
+     - 0.457
      - 0.114
+     - 0.45 / 0.11
+   * - Streaming ReadShared, window, seq c1
+     - 0.454
+     - 0.111
+     - 0.45 / 0.11
+   * - Streaming ReadShared, window, rand c4
+     - 0.437 (missed)
+     - 0.111
      - 0.45 / 0.11
    * - Write-back streaming
      - 0.349, 63 writes in flight
      - 0.119, 16 in flight
      - none
 
-With the SF full, the small build's ``tput_full_*`` tests keep 14.8 to 14.9 of its 16
-trackers busy, 0.42 to 0.56 of them evicting, at 0.167 to 0.198 pipeline
+The large build's window variant on random sets with four classes misses the
+requirement. The test places each agent's lines outside the window in sets
+128 + agent + 16k, so the Evicts of an agent all fall on the SF bank of its own class
+number, and because granted requests are served highest class first, bank 3 carries
+about 0.54 reads and 0.54 writes per cycle on its one port. P0 then waits for that
+bank's write buffer in about 550 of the 3,000 cycles. A write buffer of three sets in
+every bank raised the figure to 0.440 and was not kept. The in-order window variant
+keeps 60.3 of the 64 trackers busy, 2.28 of them evicting, at 0.908 pipeline passes per
+cycle, and the four-class one 58.2 trackers at 0.840 passes per cycle.
+
+With the SF full, the small build's ``tput_full_*`` tests keep 14.8 to 15.0 of its 16
+trackers busy, 0.39 to 0.56 of them evicting, at 0.160 to 0.199 pipeline
 passes per cycle. The small build's SF-full figures therefore have almost no margin
 against 0.11.
 
