@@ -63,10 +63,10 @@ export MACRO_PLACEMENT_TCL = $(NHN_ROOT)/syn/macro_place.tcl
 export MACRO_PLACE_HALO = 4 4
 export PLACE_PINS_ARGS = -exclude left:0-172 -exclude right:0-172 -exclude bottom:0-26 -exclude bottom:66-93
 # Its clock tree reaches the registers behind its inputs late, so hold repair with the
-# 20 ps margin reached the resizer's buffer limit (1,548 buffers, -21 ps left), while
-# repair to zero slack left a write-data pin of an SF macro 1.9 ps short at the fast
-# corner after routing.
-export HOLD_SLACK_MARGIN = 5
+# 20 ps margin reached the resizer's buffer limit (1,548 buffers, -21 ps left). It is
+# repaired to zero slack, because a 5 ps margin left the same write-data pin of an SF
+# macro short at the fast corner after routing and cost setup slack.
+export HOLD_SLACK_MARGIN = 0
 endif
 
 # At the fast corner the clock tree of nhn_data_path reaches its registers about 240 ps
