@@ -505,6 +505,14 @@ class register, and no endpoint fails. It took 8.5 minutes at a load average of 
    * - Failing endpoints, total negative slack
      - 0, 0 ps
 
+The small build of commit 604f03d, whose trackers and request pipeline are those that
+ship, also meets setup with the allowance. It has 205,738 cells and 27,060.8 um^2 of
+standard-cell area, 39.00 SF bits per tracked line in its netlist's macros, and no
+failing endpoint. Its worst register-to-register path (+55.9 ps, 45 cells) again runs
+from the request valid register of nhn_ingress_slots through the grant choice into the
+class masks. It took about 13 minutes at a load average of about 10. The large build has
+not been synthesized on a commit with these trackers and this request pipeline.
+
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -776,22 +784,22 @@ cells take 44% of the core.
 Routed units
 ~~~~~~~~~~~~
 
-Every unit passes ``make pnr`` with the floorplan above (``make pnr PNR_UNITS=<unit>``).
-The nine below were laid out first, and nhn_req_pipe is given on its own (see
-nhn_req_pipe). For each of the nine the logic that synthesis reads is the shipped RTL, because the later
-commits change only invariants, checks and other units, with one exception. The
-round-robin arbiter (nhn_rr_arb) later lost a term that set its mask to all ones after
-a grant of the top request. The empty mask that it replaced grants the same way, and a
-k-induction miter of the two versions in SymbiYosys proved every output equal for
-widths 1 to 72, so the layouts stand for the shipped logic. The miter was not kept.
-nhn_ingress was laid out on a tree whose ingress, arbiter and package sources are those
-of commit 65550f5. nhn_data_path was laid out on
-commit 86ed8c8 with the flow settings of commit a9a2459, which time its inputs for hold
-from a clock 200 ps late (see below).
+Every unit was laid out again with the port budgets above (``make pnr
+PNR_UNITS=<unit>``), and the table gives the commit of each run. Nine units pass.
+nhn_req_pipe routes with no DRC violation and meets setup, but fails hold at the fast
+corner by 1.9 ps at one endpoint (see nhn_req_pipe). The sources of each
+unit are those that ship, with one difference of no effect: after commit d5ad484 the
+package gained a source code that marks an eviction tracker, and the source field keeps
+its width in the pnr build. nhn_data_path was laid out on commit 4af8d8b, before the
+hold margin below was set, and meets hold at both corners without it.
+
+Hold is repaired with 20 ps to spare (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``),
+because on commit 4af8d8b detailed routing left nine outputs of nhn_rsp_in 2.3 ps
+short of the fast-corner hold limit after the repair at global routing had found none.
+nhn_req_pipe is repaired to zero slack (see nhn_req_pipe).
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 10 10 10 10 10 10 10 10 10
 
    * - Figure (``make pnr``)
      - nhn_ctrl
@@ -800,89 +808,87 @@ from a clock 200 ps late (see below).
      - nhn_snoop
      - nhn_mem_port
      - nhn_trackers
+     - nhn_ingress
+     - nhn_req_pipe
      - nhn_io_port
      - nhn_data_path
-     - nhn_ingress
-   * - RTL commit
-     - 208a20a
-     - 208a20a
-     - 208a20a
-     - 208a20a
-     - 208a20a
-     - 913ac3b
-     - 86ed8c8
-     - 86ed8c8, flow of a9a2459
-     - 65550f5
-   * - Load average
-     - 6 to 10
-     - 6 to 10
-     - 6 to 10
-     - 6 to 10
-     - 6 to 10
-     - 15 to 30
-     - 5 to 16
-     - 5 to 16
-     - 20 to 30
+   * - Commit
+     - ea1d2d5
+     - d5ad484
+     - d5ad484
+     - d5ad484
+     - d5ad484
+     - ea1d2d5
+     - 180ce6c
+     - 6975e4a
+     - d5ad484
+     - 4af8d8b
    * - Standard cells
-     - 2,414
-     - 677
-     - 1,993
-     - 2,635
-     - 8,087
-     - 7,199
-     - 33,914
-     - 33,308
-     - 8,903
+     - 2,468
+     - 696
+     - 1,987
+     - 2,641
+     - 8,399
+     - 7,287
+     - 9,011
+     - 6,739
+     - 34,807
+     - 33,118
    * - Standard-cell area
-     - 312.4 um^2
-     - 96.2 um^2
-     - 289.8 um^2
-     - 346.3 um^2
-     - 1,053.6 um^2
-     - 868.6 um^2
-     - 4,457.7 um^2
-     - 4,801.7 um^2
-     - 1,202.6 um^2
+     - 316.3 um^2
+     - 96.9 um^2
+     - 289.6 um^2
+     - 347.2 um^2
+     - 1,073.6 um^2
+     - 874.3 um^2
+     - 1,209.2 um^2
+     - 883.5 um^2
+     - 4,515.9 um^2
+     - 4,785.1 um^2
    * - Core area
      - 917.7 um^2
      - 310.8 um^2
-     - 919.4 um^2
+     - 917.7 um^2
      - 1,039.3 um^2
      - 6,021.4 um^2
      - 2,729.5 um^2
-     - 13,379.1 um^2
-     - 15,857.8 um^2
      - 3,730.0 um^2
+     - 17,759.1 um^2
+     - 13,366.6 um^2
+     - 15,905.5 um^2
    * - Die area
      - 1,049.6 um^2
      - 391.5 um^2
-     - 1,053.5 um^2
+     - 1,049.8 um^2
      - 1,182.3 um^2
-     - 6,362.8 um^2
-     - 2,962.4 um^2
-     - 13,887.7 um^2
-     - 16,407.6 um^2
+     - 6,362.1 um^2
+     - 2,965.1 um^2
      - 3,992.6 um^2
+     - 18,384.8 um^2
+     - 13,861.5 um^2
+     - 16,430.1 um^2
    * - Utilization
-     - 34.0%
-     - 31.0%
-     - 31.5%
-     - 33.3%
-     - 17.5%
-     - 31.8%
-     - 33.3%
-     - 30.3%
-     - 32.2%
+     - 34.5%
+     - 31.2%
+     - 31.6%
+     - 33.4%
+     - 17.8%
+     - 32.0%
+     - 32.4%
+     - 43.1%
+     - 33.8%
+     - 30.1%
    * - Nets routed, unrouted
-     - 3,080, 0
-     - 799, 0
-     - 2,134, 0
-     - 2,990, 0
-     - 9,075, 0
-     - 8,096, 0
-     - 34,878, 0
-     - 34,061, 0
-     - 9,775, 0
+     - 3,134, 0
+     - 818, 0
+     - 2,127, 0
+     - 2,997, 0
+     - 9,389, 0
+     - 8,179, 0
+     - 9,886, 0
+     - 7,544, 0
+     - 35,775, 0
+     - 33,882, 0
    * - Router DRC violations
      - 0
      - 0
@@ -893,56 +899,62 @@ from a clock 200 ps late (see below).
      - 0
      - 0
      - 0
+     - 0
    * - Worst setup slack, WC
-     - 657.2 ps
-     - 986.1 ps
-     - 703.7 ps
-     - 687.5 ps
-     - 544.1 ps
-     - 284.3 ps
-     - 748.2 ps
-     - 335.0 ps
-     - 52.9 ps
+     - 649.1 ps
+     - 960.0 ps
+     - 682.2 ps
+     - 670.8 ps
+     - 543.4 ps
+     - 222.3 ps
+     - 59.0 ps
+     - 109.6 ps
+     - 644.1 ps
+     - 277.1 ps
    * - Worst hold slack, WC
-     - 11.6 ps
-     - 20.2 ps
-     - 9.5 ps
-     - 15.4 ps
-     - 25.0 ps
-     - 23.4 ps
-     - 36.5 ps
-     - 82.8 ps
-     - 27.1 ps
+     - 24.6 ps
+     - 30.6 ps
+     - 33.4 ps
+     - 30.5 ps
+     - 41.7 ps
+     - 32.6 ps
+     - 45.2 ps
+     - 51.4 ps
+     - 80.7 ps
+     - 83.6 ps
    * - Worst setup slack, BC
-     - 845.6 ps
-     - 1,300.3 ps
-     - 805.4 ps
-     - 796.5 ps
-     - 734.9 ps
-     - 613.9 ps
-     - 1,158.0 ps
-     - 707.4 ps
-     - 507.6 ps
+     - 838.1 ps
+     - 1,286.6 ps
+     - 798.5 ps
+     - 789.2 ps
+     - 734.7 ps
+     - 587.3 ps
+     - 511.0 ps
+     - 514.4 ps
+     - 1,101.7 ps
+     - 499.0 ps
    * - Worst hold slack, BC
-     - 29.1 ps
-     - 38.4 ps
-     - 38.6 ps
-     - 37.8 ps
-     - 37.1 ps
-     - 36.0 ps
-     - 36.2 ps
-     - 36.6 ps
-     - 37.1 ps
-
-nhn_trackers took 88 minutes of detailed routing, and its five passes ended with 2,452,
-404, 281, 1 and 0 violations, with the router at 3.4 GB at its peak. nhn_io_port took
-2 h 13 min in all, 1 h 42 min of it in detailed routing with the router at 11.4 GB at
-its peak, and its passes ended with 6,186, 488, 245, 1 and 0 violations.
-nhn_data_path took 2 h 49 min in all, 34 minutes of which it was held at the start of
-detailed routing to leave memory to another layout, and its passes ended with 6,732, 633, 259, 6 and 0
-violations, with the router at 13.0 GB at its peak. nhn_ingress, laid out again with
-the served-in-turn rule, took 44 minutes in all, and its passes ended with 2,049, 243,
-107, 1 and 0 violations.
+     - 12.0 ps
+     - 13.6 ps
+     - 36.4 ps
+     - 12.6 ps
+     - 36.3 ps
+     - 16.2 ps
+     - 31.2 ps
+     - -1.9 ps
+     - 36.3 ps
+     - 37.3 ps
+   * - Flow time, router peak memory
+     - 6 min, 1.8 GB
+     - 6 min, 1.3 GB
+     - 10 min, 1.8 GB
+     - 7 min, 1.8 GB
+     - 20 min, 4.5 GB
+     - 23 min, 3.2 GB
+     - 26 min, 3.8 GB
+     - about 23 min, not kept
+     - 118 min, 11.3 GB
+     - 85 min, 12.8 GB
 
 nhn_data_path has a core of about 126 um on a side, sized for its 2,103 ports, and at
 the fast corner its clock tree reaches the registers about 238 ps after the clock port.
@@ -953,55 +965,27 @@ at the flow's buffer limit after 7,110 buffers with -180 ps left (commit 86ed8c8
 chip the registers that drive these inputs sit on the same late clock tree, so the
 unit's inputs are timed from a copy of the clock that reaches the launching registers
 200 ps late, for setup and hold alike (``NHN_IO_LATENCY`` in ``syn/config.mk``, applied
-by ``syn/constraints.sdc``). The flow settings of commit a9a2459, on which the layout in
-the table was made, applied the late clock to hold alone, and hold repair then needed
-12 buffers at 28 endpoints. An earlier run at 40% utilization and a
-placement density of 0.60 (commit 2114e38) was stopped in global routing.
+by ``syn/constraints.sdc``). Hold repair then needed one buffer, and the worst setup
+path runs from ``trk_route_i`` to ``dato_valid_o``.
+
+nhn_io_port was held for about 36 minutes at the start of detailed routing, so that its
+router and that of nhn_data_path did not run at once, and its flow time includes that
+wait.
 
 nhn_req_pipe
 ~~~~~~~~~~~~
 
-nhn_req_pipe was laid out on commit b8a1a58 at a load average of about 20 to 30. The
-flow was stopped once in detailed routing and resumed there from the result of global
-routing. The resumed detailed routing took 41 minutes, with the router at 8.0 GB at its
-peak, and its passes ended with 1,135, 137, 17 and 0 violations. Its worst setup path at
-the slow corner runs from ``trk_busy_i[2]`` to ``new_ready_o``, through the unit from an
-input to an output.
+nhn_req_pipe keeps its own floorplan (see Floorplan). Its clock tree reaches the
+registers behind its inputs late, so their hold is repaired with buffers. With the 20 ps
+margin, on commit 180ce6c, hold repair in clock tree synthesis reached the resizer's
+buffer limit after 1,548 buffers with -21 ps left, and the flow stopped. Repaired to zero
+slack, on commit 6975e4a, the unit routed with no DRC violation but failed hold at the
+fast corner by 1.9 ps at one endpoint, a write-data pin of an SF macro fed from the
+bank's write buffer. That run is the one in the table, and ``syn/config.mk`` keeps its
+settings. Repaired with 5 ps to spare, on commit 652f8d9, the same endpoint failed by
+2.0 ps and the worst setup slack at the slow corner fell to +40.4 ps, so the hold
+repair before routing does not reach that pin. The flow took about 23 minutes.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Figure (``make pnr``, b8a1a58)
-     - nhn_req_pipe
-   * - Standard cells
-     - 6,853
-   * - Standard-cell area
-     - 891.1 um^2
-   * - Macros, macro area
-     - 2, 6,774.0 um^2
-   * - Core area
-     - 17,759.1 um^2
-   * - Die area
-     - 18,384.8 um^2
-   * - Utilization
-     - 43.2%
-   * - Nets routed, unrouted
-     - 7,653, 0
-   * - Router DRC violations
-     - 0
-   * - Worst setup slack, WC
-     - 161.8 ps
-   * - Worst hold slack, WC
-     - 48.6 ps
-   * - Worst setup slack, BC
-     - 537.1 ps
-   * - Worst hold slack, BC
-     - 12.6 ps
-
-Three earlier runs, on commit 2114e38 at a load average of about 33, were stopped in
-detailed routing. The best of them had 1,135 violations after its first pass of 40
-minutes.
 
 Gate-level simulation
 ---------------------
@@ -1039,10 +1023,10 @@ and credit output, so the check can fail.
      - Netlist
      - Result
    * - ``make gls`` (``smoke``, seed 1)
-     - commit 5179322, 90,648 cells
+     - commit 604f03d, 92,207 cells
      - pass
    * - ``make gls-x``
-     - commit 5179322, 90,648 cells
+     - commit 604f03d, 92,207 cells
      - pass
    * - ``make gls`` (``smoke``, seed 1) with the platform's flop models
      - commit 913ac3b, 90,064 cells

@@ -107,7 +107,7 @@ All units of the requirements are built.
 | `make formal-bounds` | k-induction of each progress property of the completion and grant bounds alone, and the cover events of the I/O master (not part of CI) |
 | `make mutants` | the mutation table in dv/mutants.tsv; each mutant is applied to a copy, built in the bench of its catching test with the flags of `make test` under ccache, and run against that test; the catching tests must have passed in a `make test` of the current source |
 | `make model` | the rumur protocol and pipeline models (not part of CI) |
-| `make synth` | OpenROAD flow synthesis of both builds on ASAP7 (`SYNTH_BUILDS=small` for one), then area, macros, SF bits per tracked line counted from the netlist's macros, and setup timing at 450 MHz (not part of CI) |
+| `make synth` | OpenROAD flow synthesis of both builds on ASAP7 (`SYNTH_BUILDS=small` for one), then area, macros, SF bits per tracked line counted from the netlist's macros, and setup timing at 450 MHz with the 350 ps wire allowance; fails on negative worst setup slack (not part of CI) |
 | `make pnr` | OpenROAD flow layout of each unit of the pnr build on ASAP7, then routing, router DRC, and setup and hold at the slow and fast corners (not part of CI) |
 | `make gls` | the `smoke` test on the synthesized netlist of the pnr build, in Verilator with the ASAP7 cell models (not part of CI) |
 | `make gls-x` | the same netlist in Icarus Verilog from X through reset, with every control output checked for X and Z (not part of CI) |
@@ -138,19 +138,22 @@ in ccache, and their cost are given in doc/results.rst (Continuous integration).
 ## Measured results
 
 The figures below are printed by `make test` as `TARGET` and `RESULT` lines and were
-measured on commit 86ed8c8 with the fixed-latency memory model (first R beat 120 cycles
+measured on commit 9feea57 with the fixed-latency memory model (first R beat 120 cycles
 after AR, no backpressure). A streaming figure is the number of lines per cycle over a
 3,000-cycle window, from empty caches or with the caches and SF full, so that every miss
-back-invalidates and every fill sends an Evict. doc/results.rst (Performance) gives
-every variant, the write-back streaming figures and the I/O port rates.
+back-invalidates and every fill sends an Evict. The window variants keep 16 misses per
+agent in flight to a window of 128 full sets. doc/results.rst (Performance) gives every
+variant, the write-back streaming figures and the I/O port rates.
 
-| figure (`make test`, 86ed8c8) | large | small | requirement |
+| figure (`make test`, 9feea57) | large | small | requirement |
 |---|---|---|---|
 | SF storage, bits per tracked line (configuration) | 39.00 | 39.00 | at most 40 |
 | latency, acceptance to AR for a filter miss | 6 cycles | 6 cycles | at most 6 |
 | latency, acceptance to SNP for a filter hit | 6 cycles | 6 cycles | at most 6 |
 | streaming ReadShared, empty caches (all four variants) | 0.458 | 0.113 | at least 0.45 / 0.11 |
-| streaming ReadShared, SF full (lowest of four variants) | 0.455 | 0.110 | at least 0.45 / 0.11 |
+| streaming ReadShared, SF full (lowest of four variants) | 0.457 | 0.110 | at least 0.45 / 0.11 |
+| streaming ReadShared, window, in order, one class | 0.454 | 0.111 | at least 0.45 / 0.11 |
+| streaming ReadShared, window, random sets, four classes | 0.437, missed | 0.111 | at least 0.45 / 0.11 |
 
 The other checks of a release have these results.
 
@@ -160,8 +163,9 @@ The other checks of a release have these results.
 | setup at 450 MHz before placement, no wire allowance | `make synth` | 4884063 | both builds pass, large with +34.0 ps and small with +443.3 ps to spare |
 | setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | b8a1a58 | large fails by -316.0 ps at 10,366 endpoints |
 | setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | 65550f5 | large fails by -359.3 ps at 10,979 endpoints (-302.2 ps register to register), small passes with +88.6 ps register to register |
-| layout of the pnr build, unit by unit | `make pnr` | 208a20a, 913ac3b, 86ed8c8, a9a2459, 4884063, b8a1a58 | 10 of 10 units routed with no DRC violation and no negative slack at WC and BC |
-| netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 5179322 | pass |
+| setup at 450 MHz before placement, 350 ps wire allowance, and SF bits per tracked line in the netlist | `make synth SYNTH_BUILDS=small` | 604f03d | small passes with +55.9 ps register to register and no failing endpoint, 39.00 bits; the large build was not run on this RTL |
+| layout of the pnr build, unit by unit, with the port budgets of syn/constraints.sdc | `make pnr` | 4af8d8b, d5ad484, ea1d2d5, 180ce6c, 6975e4a | 10 of 10 units routed with no DRC violation; 9 pass, and nhn_req_pipe fails hold at BC by -1.9 ps at one endpoint |
+| netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 604f03d | pass |
 | lint of the large, small, formal and pnr builds | `make lint` | 65550f5 | pass |
 | CI, four jobs | `.ci/run` | 65550f5 | pass in 1,114 s at a load average of 7 to 14, with 322 of 324 tests (the two failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
 | random tests, 20 seeds | `make regress` | be8ea88 | 640 of 640 runs (the list then had 32 random tests, and now has 36) |
@@ -174,12 +178,20 @@ The other checks of a release have these results.
 Release 1.0 is declared only when every unit is built, both builds meet timing in `make
 synth` with the wire allowance, `make pnr` passes for every unit on the shipped RTL,
 `make gls` and `make gls-x` pass on its netlist, and the known issues hold no data
-corruption or hang. Every unit is built, and every unit passes `make pnr`. These are
-missing:
+corruption or hang. Every unit is built. These are missing:
+
+- nhn_req_pipe fails hold at the fast corner in `make pnr` by -1.9 ps at one endpoint,
+  a write-data pin of an SF macro, on commit 6975e4a. The other nine units pass.
 
 - The large build fails setup in `make synth` with the 350 ps wire allowance, by
-  -359.3 ps at 10,979 endpoints on commit 65550f5. The small build meets it
-  (doc/results.rst, Wire allowance).
+  -359.3 ps at 10,979 endpoints on commit 65550f5, and `make synth` of the large build
+  has not been run on the current RTL, whose trackers and request pipeline have changed
+  since (doc/results.rst, Wire allowance).
+- The large build's window streaming variant on random sets with four classes gives
+  0.437 lines per cycle against 0.45.
+- Whether the home may send CompData E or M for a ReadUnique while its invalidating
+  snoop still waits in the home for an SNP credit is an open question of the
+  specification (see `random_io_slow_snoop` below).
 
 ## Known issues
 
@@ -193,7 +205,9 @@ items, one line each, with the figures.
   nhn_req_pipe through nhn_trackers into nhn_ingress_slots, and from a tracker entry's
   phase register through the snoop arbiter of nhn_trackers into nhn_snoop. The allowance is the largest loss of worst slack from floorplan to
   routed layout among the units, and single paths lost up to 715 ps (doc/results.rst,
-  Wire allowance). Only the units of the pnr build are laid out.
+  Wire allowance). Only the units of the pnr build are laid out. The large build has not
+  been synthesized on the current RTL, whose trackers and request pipeline changed
+  after 65550f5.
 - In the large build `io_reserve_two_classes` and `random_io_reserve` fail because they
   do not reach their case. Under the served-in-turn rule the I/O reads of two reserved
   classes never wait together while an agent holds a granted request. The small build
@@ -202,6 +216,16 @@ items, one line each, with the figures.
   burst holds the line operations of every later burst in its direction, so the random
   I/O tests check only that a burst completes at least every 40,000 cycles. A loss of
   I/O bandwidth under agent load would not fail them.
+- nhn_req_pipe fails hold at the fast corner in `make pnr` by -1.9 ps at one endpoint,
+  from a word of bank 0's write buffer to a write-data pin of an SF macro, on commit
+  6975e4a. Hold repair to a 5 ps margin left the same pin 2.0 ps short, and a 20 ps
+  margin reached the resizer's buffer limit (doc/results.rst, nhn_req_pipe).
+- The large build's `tput_window_rand_c4` gives 0.437 lines per cycle against 0.45.
+  The test sends each agent's Evicts to sets 128 + agent + 16k, so an agent's Evicts
+  fall on the SF bank numbered by its class, and with the highest class served first
+  bank 3 carries about 1.08 port operations per cycle on its one port. The in-order
+  window variant gives 0.454. A write buffer of three sets per bank gave 0.440 and was
+  not kept (doc/results.rst, Performance).
 - The miss and hit latency is 6 cycles, the specification's limit, and the small
   build's SF-full streaming figures are 0.110 to 0.114 against 0.11, so neither has
   margin for another cycle on the miss path.
@@ -225,8 +249,10 @@ items, one line each, with the figures.
   operations). When nothing at the ports shows the order, the reference model keeps both
   values possible until a transfer of the line shows it. The random I/O tests print the
   count as `RESULT io_writes`.
-- The units are laid out one at a time, so a path between units is timed only against
-  the port budgets in `make pnr`, and whole only by `make synth` before placement.
+- The units are laid out one at a time, so the setup of a path between units is timed
+  only against the port budgets in `make pnr`, and whole only by `make synth` before
+  placement. The inputs of nhn_data_path are timed from a clock 200 ps late, which the
+  units that drive them must meet in a chip.
 - At the fast corner (BC), OpenSTA reports that the timing arcs of the XOR and XNOR
   cells of the platform's FF library are not found in the SS library cells (STA-1111),
   so the fast-corner delays of those cells are in doubt.
