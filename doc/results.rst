@@ -1036,42 +1036,42 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` was run with ``env -i PATH=$PATH HOME=$(mktemp -d) CI=true CI_JOBS=4 bash
-.ci/run`` on a fresh clone of commit 65550f5, with four jobs, beside a synthesis, a
-gate-level run and two proof runs (a load average of about 7 to 14 on eight cores). The
-run passed in 1,114 s, about 19 minutes, including the install of ccache, and ``build/``
-peaked at about 1,422 MB. The two failing tests are listed known issues. No run on an
-idle machine or on two cores was measured.
+.ci/run`` on a fresh clone of commit f7813d9, with four jobs, on a machine that was
+otherwise idle apart from the end of one layout (a load average of about 4 to 6 on
+eight cores). The run passed in about 864 s, about 14.5 minutes, and ``build/`` peaked
+at about 1,469 MB. The five failing tests are listed known issues. No run on two cores
+was measured.
 
 .. list-table::
    :header-rows: 1
    :widths: 60 20 20
 
-   * - Step (``.ci/run``, 65550f5)
+   * - Step (``.ci/run``, f7813d9)
      - Wall-clock
      - CPU
    * - ``make lint``
-     - 32 s
-     - 44 s
+     - 26 s
+     - 40 s
    * - ``make elab``
-     - 33 s
-     - 38 s
-   * - ``make test`` (324 tests, 322 pass, the 2 failures known issues)
-     - 679 s
-     - 1,912 s
-   * - ``make coverage`` (100% of 2,619 lines and 2,103 branches, 11 of 11 cover
+     - 22 s
+     - 32 s
+   * - ``make test`` (342 tests, 337 pass, the 5 failures known issues)
+     - 357 s
+     - 1,796 s
+   * - ``make coverage`` (100% of 2,624 lines and 2,108 branches, 11 of 11 cover
        points)
-     - 8 s
-     - 8 s
+     - 9 s
+     - 9 s
    * - ``make mutants`` (40 CI rows, all killed)
-     - 167 s
-     - 1,002 s
+     - 184 s
+     - 1,142 s
    * - ``make formal``
-     - 188 s
-     - 249 s
+     - 266 s
+     - 349 s
 
-The run used about 54 minutes of CPU time, so on two cores it would take at least 27
-minutes. The run before it, on commit 4884063 with three jobs at a load average of about
-10 to 16, passed in 2,285 s.
+The run used about 56 minutes of CPU time, so on two cores it would take at least 28
+minutes. The run before it, on commit 65550f5 with four jobs at a load average of about
+7 to 14, passed in 1,114 s.
 
 Mutant builds
 ~~~~~~~~~~~~~

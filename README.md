@@ -166,10 +166,10 @@ The other checks of a release have these results.
 | setup at 450 MHz before placement, 350 ps wire allowance, and SF bits per tracked line in the netlist | `make synth SYNTH_BUILDS=small` | 604f03d | small passes with +55.9 ps register to register and no failing endpoint, 39.00 bits; the large build was not run on this RTL |
 | layout of the pnr build, unit by unit, with the port budgets of syn/constraints.sdc | `make pnr` | 4af8d8b, d5ad484, ea1d2d5, 180ce6c, 6975e4a | 10 of 10 units routed with no DRC violation; 9 pass, and nhn_req_pipe fails hold at BC by -1.9 ps at one endpoint |
 | netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 604f03d | pass |
-| lint of the large, small, formal and pnr builds | `make lint` | 65550f5 | pass |
-| CI, four jobs | `.ci/run` | 65550f5 | pass in 1,114 s at a load average of 7 to 14, with 322 of 324 tests (the two failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
+| lint of the large, small, formal and pnr builds | `make lint` | f7813d9 | pass |
+| CI, four jobs | `.ci/run` | f7813d9 | pass in about 864 s at a load average of 4 to 6, with 337 of 342 tests (the five failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
 | random tests, 20 seeds | `make regress` | be8ea88 | 640 of 640 runs (the list then had 32 random tests, and now has 36) |
-| bounded proof to 18 cycles and proof harness in Verilator | `make formal` | 65550f5 | pass |
+| bounded proof to 18 cycles and proof harness in Verilator | `make formal` | f7813d9 | pass |
 | k-induction of one active tracker per line | `make formal-prove` | 753c0aa | fails its induction step on `i_buffer_steps` |
 | k-induction of one active tracker per line on the pipeline and trackers | `make formal-one-active` | e307b74 | pass in 46 s, for trackers that were not refused |
 
@@ -182,7 +182,6 @@ corruption or hang. Every unit is built. These are missing:
 
 - nhn_req_pipe fails hold at the fast corner in `make pnr` by -1.9 ps at one endpoint,
   a write-data pin of an SF macro, on commit 6975e4a. The other nine units pass.
-
 - The large build fails setup in `make synth` with the 350 ps wire allowance, by
   -359.3 ps at 10,979 endpoints on commit 65550f5, and `make synth` of the large build
   has not been run on the current RTL, whose trackers and request pipeline have changed
@@ -263,9 +262,9 @@ items, one line each, with the figures.
   reaches the agent, and the specification does not say whether a stored snoop counts
   as issued (Completion). If it does, the agent with the old S copy can still read it
   after reading, through another line, a value that the new owner wrote later.
-- `.ci/run` took 19 minutes with four jobs at a load average of 7 to 14 and about 54
-  minutes of CPU time, so on two cores it would take at least 27 minutes, close to the
-  half-hour aim. No run on an idle machine or on two cores was measured.
+- `.ci/run` took about 14.5 minutes with four jobs at a load average of 4 to 6 and
+  about 56 minutes of CPU time, so on two cores it would take at least 28 minutes, close
+  to the half-hour aim. No run on two cores was measured.
 - The retry monitor measures H and S at the ports from above, so tests that hold
   responses or run long bursts raise the grant bound far above the waits it judges. It
   states no bound for a wait in which the agent stalled its RSP_OUT traffic, and it
