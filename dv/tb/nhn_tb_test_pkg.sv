@@ -1208,6 +1208,19 @@ package nhn_tb_test_pkg;
     // that every miss back-invalidates a clean line and every fill sends an Evict. Its window
     // (+TPUT_WINDOW_SETS=), reads in flight per agent (+TPUT_READS=) and lines outside the
     // window per agent (+TPUT_OUTSIDE=) can be swept.
+    // fills, DAT_OUT beats and Evicts of every agent so far
+    function automatic void stream_totals(output int unsigned fills, output int unsigned beats,
+                                          output int unsigned evicts);
+      fills  = 0;
+      beats  = 0;
+      evicts = 0;
+      foreach (env.agents[a]) begin
+        fills  += env.agents[a].fills;
+        beats  += env.agents[a].dato_seen;
+        evicts += stream_evicts[a];
+      end
+    endfunction
+
     task test_tput(string name);
       bit full = name.substr(5, 8) == "full";
       bit window = name.substr(5, 10) == "window";
@@ -1292,14 +1305,7 @@ package nhn_tb_test_pkg;
       stream_window  = window;
       traffic_stream = 1;
       wait_cycles(warm_cycles);
-      fills_before = 0;
-      beats_before = 0;
-      evicts_before = 0;
-      foreach (env.agents[a]) begin
-        fills_before += env.agents[a].fills;
-        beats_before += env.agents[a].dato_seen;
-        evicts_before += stream_evicts[a];
-      end
+      stream_totals(fills_before, beats_before, evicts_before);
       misses_before = mem_ar_count;
       busy_sum = 0;
       stat_trk_busy_sum = 0;
@@ -1310,14 +1316,7 @@ package nhn_tb_test_pkg;
         @(posedge vif.clk);
         foreach (env.agents[a]) busy_sum += 64'(env.agents[a].outstanding());
       end
-      fills_after = 0;
-      beats_after = 0;
-      evicts_after = 0;
-      foreach (env.agents[a]) begin
-        fills_after += env.agents[a].fills;
-        beats_after += env.agents[a].dato_seen;
-        evicts_after += stream_evicts[a];
-      end
+      stream_totals(fills_after, beats_after, evicts_after);
 
       // the window variant counts CompData beats, the others fills
       if (window) rate = real'(beats_after - beats_before) / 2.0 / real'(span);
