@@ -62,11 +62,11 @@ export CORE_AREA = 1.08 1.08 90.936 198.72
 export MACRO_PLACEMENT_TCL = $(NHN_ROOT)/syn/macro_place.tcl
 export MACRO_PLACE_HALO = 4 4
 export PLACE_PINS_ARGS = -exclude left:0-172 -exclude right:0-172 -exclude bottom:0-26 -exclude bottom:66-93
-# Its clock tree reaches the registers behind its inputs late, so hold repair with the
-# 20 ps margin reached the resizer's buffer limit (1,548 buffers, -21 ps left). It is
-# repaired to zero slack, because a 5 ps margin left the same write-data pin of an SF
-# macro short at the fast corner after routing and cost setup slack.
+# Its clock tree reaches the registers behind its inputs late, and the 20 ps hold margin
+# needs more buffers than the resizer allows, so hold is repaired to zero slack before
+# routing and with 5 ps to spare on the extracted wires after it (syn/route_hold.tcl).
 export HOLD_SLACK_MARGIN = 0
+export POST_DETAIL_ROUTE_TCL = $(NHN_ROOT)/syn/route_hold.tcl
 endif
 
 # At the fast corner the clock tree of nhn_data_path reaches its registers about 240 ps
