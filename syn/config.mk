@@ -64,7 +64,7 @@ export MACRO_PLACE_HALO = 4 4
 export PLACE_PINS_ARGS = -exclude left:0-172 -exclude right:0-172 -exclude bottom:0-26 -exclude bottom:66-93
 # Its clock tree reaches the registers behind its inputs late, and the 20 ps hold margin
 # needs more buffers than the resizer allows, so hold is repaired to zero slack before
-# routing and with 5 ps to spare on the extracted wires after it (syn/route_hold.tcl).
+# routing and again on the extracted wires after it (syn/route_hold.tcl).
 export HOLD_SLACK_MARGIN = 0
 export POST_DETAIL_ROUTE_TCL = $(NHN_ROOT)/syn/route_hold.tcl
 endif
