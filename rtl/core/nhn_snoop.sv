@@ -29,6 +29,8 @@ module nhn_snoop
     // collected results per tracker
     output trk_mask_t                     snp_done_o,
     output snp_sum_t    [NumTrackers-1:0] snp_sum_o,
+    // trackers with a snoop not yet sent on SNP
+    output trk_mask_t                     snp_unissued_o,
     // agents that owe a snoop response or have a snoop waiting
     output agent_mask_t                   snp_owed_o,
     // protocol errors found here
@@ -79,6 +81,9 @@ module nhn_snoop
   agent_mask_t                   in_targets;
   agent_mask_t                   in_fwd;
   agent_mask_t                   p4_targets;
+  agent_mask_t                   p4_gated;
+  logic                          p4_straight;
+  trk_mask_t                     p4_take;
   trk_mask_t                     in_take;
 
   // stored snoop pick and load
@@ -99,13 +104,26 @@ module nhn_snoop
   txn_t                          stored_fwd_txn;
   agent_mask_t                   load;
   snp_flit_t   [  NumAgents-1:0] load_flit;
+  agent_mask_t                   load_gate;
 
   // issue per agent
   agent_mask_t                   held_valid;
   trk_t        [  NumAgents-1:0] held_trk;
+  agent_mask_t                   held_stuck;
+  agent_mask_t                   held_gated;
+  trk_mask_t   [  NumAgents-1:0] held_onehot;
+  agent_mask_t                   port_release;
   agent_mask_t                   bypass_valid;
+  agent_mask_t                   bypass_ready;
   agent_mask_t                   bypass_taken;
   snp_flit_t   [  NumAgents-1:0] bypass_flit;
+
+  // snoops not yet sent, per tracker
+  trk_mask_t                     held_column;
+  trk_mask_t                     stuck_column;
+  trk_mask_t                     ready_column;
+  trk_mask_t                     unissued_q;
+  trk_mask_t                     unissued_d;
 
   // response collection
   trk_mask_t   [   RspLanes-1:0] lane_trk;
@@ -132,7 +150,14 @@ module nhn_snoop
   assign in_targets = in_req.targets & connected_i;
   assign in_fwd = in_req.fwd & in_targets;
   assign p4_targets = p4_snp_i.targets & connected_i;
+  assign p4_take = p4_snp_valid_i ? trk_decode(p4_snp_i.trk) : '0;
   assign in_take = in_valid ? trk_decode(in_req.trk) : '0;
+
+  // A forwarding SnpUnique makes its owner complete the requester in E or M, so it never leaves
+  // ahead of another snoop of its transaction. It goes straight out only when every target does,
+  // and a stored one is held gated in its port until it can leave together with the last.
+  assign p4_gated = (p4_snp_i.op == SNP_UNIQUE) ? p4_snp_i.fwd : '0;
+  assign p4_straight = ((p4_targets & ~bypass_ready) == '0);
 
   // Each pair of trackers keeps one age bit, set when the lower tracker took its snoop first. The
   // tracker that takes a snoop becomes the youngest.
@@ -220,9 +245,12 @@ module nhn_snoop
       load_flit[agent_idx].fwd_txn_id = stored_fwd_txn;
     end
 
+    assign load_gate[agent_idx] = load_flit[agent_idx].fwd && (snp_op_e'(stored_op) == SNP_UNIQUE);
+
     // Only the P4 snoop goes straight to the port. A deferred snoop from the trackers is stored
     // first, because its arbitration cone is too long to reach the port.
-    assign bypass_valid[agent_idx] = p4_snp_valid_i && p4_targets[agent_idx];
+    assign bypass_valid[agent_idx] = p4_snp_valid_i && p4_targets[agent_idx] &&
+        (!p4_gated[agent_idx] || p4_straight);
 
     always_comb begin
       bypass_flit[agent_idx] = '0;
@@ -242,15 +270,65 @@ module nhn_snoop
         .free_o        (port_free[agent_idx]),
         .load_i        (load[agent_idx]),
         .load_flit_i   (load_flit[agent_idx]),
+        .load_gate_i   (load_gate[agent_idx]),
         .held_valid_o  (held_valid[agent_idx]),
         .held_trk_o    (held_trk[agent_idx]),
+        .held_stuck_o  (held_stuck[agent_idx]),
+        .held_gated_o  (held_gated[agent_idx]),
+        .release_i     (port_release[agent_idx]),
         .bypass_valid_i(bypass_valid[agent_idx]),
         .bypass_flit_i (bypass_flit[agent_idx]),
+        .bypass_ready_o(bypass_ready[agent_idx]),
         .bypass_taken_o(bypass_taken[agent_idx]),
         .snp_valid_o   (snp_valid_o[agent_idx]),
         .snp_flit_o    (snp_flit_o[agent_idx])
     );
   end
+
+  // held snoops per tracker
+  for (genvar agent_idx = 0; agent_idx < NumAgents; agent_idx++) begin : g_held
+    assign held_onehot[agent_idx] = held_valid[agent_idx] ? trk_decode(held_trk[agent_idx]) : '0;
+  end
+
+  always_comb begin
+    held_column  = '0;
+    stuck_column = '0;
+    for (int unsigned agent_idx = 0; agent_idx < NumAgents; agent_idx++) begin
+      held_column  = held_column | held_onehot[agent_idx];
+      stuck_column = stuck_column | (held_stuck[agent_idx] ? held_onehot[agent_idx] : '0);
+    end
+  end
+
+  // A tracker is ready once every snoop of its own is in a port that has a credit. Its gated
+  // snoops are released then and leave in the next cycle, when the others have left or leave
+  // with them, because a held snoop that is not gated leaves in the cycle it has a credit.
+  for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_ready
+    assign ready_column[trk_idx] = (issue_q[trk_idx] == '0) && !stuck_column[trk_idx];
+  end
+
+  for (genvar agent_idx = 0; agent_idx < NumAgents; agent_idx++) begin : g_release
+    assign port_release[agent_idx] = held_gated[agent_idx] &&
+        ((held_onehot[agent_idx] & ready_column) != '0);
+  end
+
+  // The flag is set from the cycle after a snoop request is taken with a target stored and
+  // stays set until the cycle after the tracker's last snoop leaves. A deferred request sets it
+  // whatever its targets, to keep the tracker arbiter's cone out of it.
+  for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_unissued
+    assign unissued_d[trk_idx] = (issue_q[trk_idx] != '0) || held_column[trk_idx] ||
+        (p4_take[trk_idx] && ((p4_targets & ~bypass_taken) != '0)) ||
+        (in_take[trk_idx] && !p4_snp_valid_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unissued_q <= '0;
+    end else begin
+      unissued_q <= unissued_d;
+    end
+  end
+
+  assign snp_unissued_o = unissued_q;
 
   // Lane k carries only the agents whose index is k modulo RspLanes, so each lane looks up
   // the snoop state of those agents alone.
@@ -442,7 +520,36 @@ module nhn_snoop
     `NHN_ASSERT_NEVER(a_snp_owed_idle, (answer_q[trk_idx] != '0) && !trk_busy_i[trk_idx])
   end
 
+  // no forwarding SnpUnique leaves while a snoop of its transaction stays behind
+  trk_mask_t left_behind;
+
+  always_comb begin
+    left_behind = '0;
+    for (int unsigned agent_idx = 0; agent_idx < NumAgents; agent_idx++) begin
+      if (!snp_valid_o[agent_idx]) begin
+        left_behind = left_behind | held_onehot[agent_idx];
+      end
+    end
+    for (int unsigned trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin
+      if (issue_q[trk_idx] != '0) begin
+        left_behind[trk_idx] = 1'b1;
+      end
+    end
+    if (p4_snp_valid_i && ((p4_targets & ~bypass_taken) != '0)) begin
+      left_behind = left_behind | p4_take;
+    end
+  end
+
+  for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_flag_check
+    `NHN_ASSERT(a_snp_unissued_flag,
+                unissued_q[trk_idx] || ((issue_q[trk_idx] == '0) && !held_column[trk_idx]))
+  end
+
   for (genvar agent_idx = 0; agent_idx < NumAgents; agent_idx++) begin : g_agent_check
+    `NHN_ASSERT_NEVER(a_snp_fwd_unique_first,
+                      snp_valid_o[agent_idx] && snp_flit_o[agent_idx].fwd &&
+                      (snp_flit_o[agent_idx].opcode == SNP_UNIQUE) &&
+                      left_behind[snp_flit_o[agent_idx].trk])
     `NHN_ASSERT_NEVER(a_snp_held_pending,
                       held_valid[agent_idx] && pending[agent_idx][held_trk[agent_idx]])
     `NHN_ASSERT_NEVER(a_snp_held_unowed,
