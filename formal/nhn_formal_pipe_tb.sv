@@ -49,6 +49,7 @@ module nhn_formal_pipe_tb
     input logic                        snp_ready_i,
     input trk_mask_t                   snp_done_i,
     input snp_sum_t  [NumTrackers-1:0] snp_sum_i,
+    input trk_mask_t                   snp_unissued_i,
 
     // data path, data buffer and atomic unit
     input logic      dbuf_avail_i,
@@ -214,6 +215,7 @@ module nhn_formal_pipe_tb
       .wdone_ready_i     (wdone_ready_i),
       .snp_done_i        (snp_done_i),
       .snp_sum_i         (snp_sum_i),
+      .snp_unissued_i    (snp_unissued_i),
       .ack_valid_i       (ack_valid_i),
       .ack_lane_i        (ack_lane_i),
       .dat_done_i        (dat_done_i),

@@ -150,6 +150,7 @@ module nhn_req_pipe
   agent_mask_t                            decide_snp_fwd;
   logic                                   decide_mem_read;
   logic                                   decide_mem_read_if_no_fwd;
+  logic                                   decide_mem_read_deferred;
   logic                                   decide_need_dbuf;
   cstate_e                                decide_grant;
   logic                                   decide_comp_now;
@@ -467,6 +468,7 @@ module nhn_req_pipe
       .snp_fwd_o           (decide_snp_fwd),
       .mem_read_o          (decide_mem_read),
       .mem_read_if_no_fwd_o(decide_mem_read_if_no_fwd),
+      .mem_read_deferred_o (decide_mem_read_deferred),
       .need_dbuf_o         (decide_need_dbuf),
       .grant_o             (decide_grant),
       .comp_now_o          (decide_comp_now),
@@ -523,6 +525,7 @@ module nhn_req_pipe
       p3_decision.snp_fwd            = decide_snp_fwd;
       p3_decision.mem_read           = decide_mem_read;
       p3_decision.mem_read_if_no_fwd = decide_mem_read_if_no_fwd;
+      p3_decision.mem_read_deferred  = decide_mem_read_deferred;
       p3_decision.need_dbuf          = decide_need_dbuf;
       p3_decision.grant              = decide_grant;
       p3_decision.comp_now           = decide_comp_now;

@@ -27,6 +27,7 @@ module nhn_sf_decide
     output agent_mask_t   snp_fwd_o,
     output logic          mem_read_o,
     output logic          mem_read_if_no_fwd_o,
+    output logic          mem_read_deferred_o,
     output logic          need_dbuf_o,
     output cstate_e       grant_o,
     output logic          comp_now_o,
@@ -294,6 +295,7 @@ module nhn_sf_decide
   agent_mask_t snp_fwd;
   logic        mem_read;
   logic        mem_read_if_no_fwd;
+  logic        mem_read_deferred;
   logic        need_dbuf;
   cstate_e     grant;
   logic        comp_now;
@@ -310,6 +312,7 @@ module nhn_sf_decide
     snp_fwd            = '0;
     mem_read           = 1'b0;
     mem_read_if_no_fwd = 1'b0;
+    mem_read_deferred  = 1'b0;
     need_dbuf          = 1'b0;
     grant              = CS_I;
     comp_now           = 1'b0;
@@ -364,7 +367,9 @@ module nhn_sf_decide
           if (dirty_possible) begin
             snp_fwd = (owner_known && !owner_is_requester) ? (owner_mask & connected_i) : reachable;
           end
-          mem_read           = (snp_fwd == '0);
+          // memory data grants E, so it is read only once every SnpUnique has left the home
+          mem_read           = (snp_targets == '0);
+          mem_read_deferred  = (snp_targets != '0) && (snp_fwd == '0);
           mem_read_if_no_fwd = (snp_fwd != '0);
         end
       end
@@ -518,6 +523,7 @@ module nhn_sf_decide
   assign snp_fwd_o            = proceed ? snp_fwd : '0;
   assign mem_read_o           = proceed && mem_read;
   assign mem_read_if_no_fwd_o = proceed && mem_read_if_no_fwd;
+  assign mem_read_deferred_o  = proceed && mem_read_deferred;
   assign need_dbuf_o          = proceed && need_dbuf;
   assign grant_o              = grant;
   assign comp_now_o           = proceed && comp_now;
@@ -537,7 +543,9 @@ module nhn_sf_decide
   `NHN_ASSERT(a_decide_fwd_subset, (snp_fwd_o & ~snp_targets_o) == '0)
   `NHN_ASSERT(a_decide_quiet_chain,
               !(valid_i && chain_i) || (!sf_write_o && !snp_valid_o && !mem_read_o))
-  `NHN_ASSERT(a_decide_one_read, !(mem_read_o && mem_read_if_no_fwd_o))
+  `NHN_ASSERT_ONEHOT0(a_decide_one_read, {mem_read_o, mem_read_if_no_fwd_o, mem_read_deferred_o})
+  `NHN_ASSERT(a_decide_exclusive_read_snooped,
+              !(mem_read_o && snp_valid_o && (grant_o inside {CS_E, CS_M})))
   `NHN_ASSERT_KNOWN(a_decide_act_known, valid_i ? act_o : ACT_EXECUTE)
 
 endmodule

@@ -25,6 +25,7 @@ module nhn_tracker_entry
     // events
     input  logic                           snp_done_i,
     input  snp_sum_t                       snp_sum_i,
+    input  logic                           snp_unissued_i,
     input  logic         [   RspLanes-1:0] ack_valid_i,
     input  trk_t         [   RspLanes-1:0] ack_trk_i,
     input  agent_t       [   RspLanes-1:0] ack_agent_i,
@@ -265,14 +266,16 @@ module nhn_tracker_entry
               work_d.snp_send  = act_i.snp_valid && act_i.need_dbuf && !act_i.dbuf_valid;
               // a merge reads memory from here once its buffer is held, never at P4
               work_d.ar_check  = act_i.mem_read_if_no_fwd && !(merge_op && !act_i.snp_valid);
-              work_d.ar_send   = merge_op && act_i.mem_read_if_no_fwd && !act_i.snp_valid;
+              work_d.ar_send   = (merge_op && act_i.mem_read_if_no_fwd && !act_i.snp_valid) ||
+                  act_i.mem_read_deferred;
               work_d.rd_wait   = act_i.mem_read;
               work_d.ack_wait  = act_i.wait_ack;
               work_d.buf_want  = act_i.need_dbuf && !act_i.dbuf_valid;
               buf_held_d       = act_i.dbuf_valid;
               work_d.data_want = copy_back;
               work_d.dbid_send = copy_back || atomic_op;
-              work_d.comp_send = comp_op && !act_i.mem_read && !act_i.mem_read_if_no_fwd;
+              work_d.comp_send = comp_op && !act_i.mem_read && !act_i.mem_read_if_no_fwd &&
+                  !act_i.mem_read_deferred;
               work_d.opd_wait  = atomic_op;
               work_d.merging   = merge_op;
               work_d.wr_need   = io_full;
@@ -499,7 +502,8 @@ module nhn_tracker_entry
           req: req_q
       };
 
-  assign ar_want_o = in_exec && work_q.ar_send && (!merge_op || buf_held_q);
+  // a read that grants E or M waits until the snoop unit has sent every snoop of the tracker
+  assign ar_want_o = in_exec && work_q.ar_send && (!merge_op || buf_held_q) && !snp_unissued_i;
 
   assign snp_want_o = in_exec && work_q.snp_send && !work_q.buf_want;
   assign snp_o = '{

@@ -73,6 +73,7 @@ module nhn_trackers
     // events
     input  trk_mask_t                            snp_done_i,
     input  snp_sum_t   [NumTrackers-1:0]         snp_sum_i,
+    input  trk_mask_t                            snp_unissued_i,
     input  logic       [   RspLanes-1:0]         ack_valid_i,
     input  rsp_lane_t  [   RspLanes-1:0]         ack_lane_i,
     input  trk_mask_t                            dat_done_i,
@@ -189,6 +190,7 @@ module nhn_trackers
         .evict_freed_i       (evict_freed),
         .snp_done_i          (snp_done_i[trk]),
         .snp_sum_i           (snp_sum_i[trk]),
+        .snp_unissued_i      (snp_unissued_i[trk]),
         .ack_valid_i         (ack_valid_i),
         .ack_trk_i           (ack_trk),
         .ack_agent_i         (ack_agent),

@@ -293,6 +293,7 @@ package nhn_pkg;
     // memory and data
     logic        mem_read;
     logic        mem_read_if_no_fwd;
+    logic        mem_read_deferred;
     logic        need_dbuf;
     logic        dbuf_valid;
     dbuf_t       dbuf;

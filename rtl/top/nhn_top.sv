@@ -217,6 +217,7 @@ module nhn_top
   snp_req_t                              trk_snp;
   logic                                  trk_snp_ready;
   trk_mask_t                             snp_done;
+  trk_mask_t                             snp_unissued;
   snp_sum_t    [NumTrackers-1:0]         snp_sum;
   agent_mask_t                           snp_owed;
   logic        [   RspLanes-1:0]         snp_rsp_valid;
@@ -461,6 +462,7 @@ module nhn_top
       .wdone_ready_i     (trk_wdone_ready),
       .snp_done_i        (snp_done),
       .snp_sum_i         (snp_sum),
+      .snp_unissued_i    (snp_unissued),
       .ack_valid_i       (ack_valid),
       .ack_lane_i        (rsp_lane),
       .dat_done_i        (dat_done),
@@ -494,6 +496,7 @@ module nhn_top
       .rsp_lane_i      (rsp_lane),
       .snp_done_o      (snp_done),
       .snp_sum_o       (snp_sum),
+      .snp_unissued_o  (snp_unissued),
       .snp_owed_o      (snp_owed),
       .err_valid_o     (snp_err_valid),
       .err_o           (snp_err),
@@ -765,4 +768,18 @@ module nhn_top
       .walk_absent_o    (walk_absent),
       .walk_ready_i     (walk_ready)
   );
+
+  // no completion in E or M leaves while a snoop of its transaction is still in the home
+  for (genvar agent_idx = 0; agent_idx < NumAgents; agent_idx++) begin : g_order_check
+    `NHN_ASSERT_NEVER(a_top_exclusive_data_before_snoop,
+                      dato_valid_o[agent_idx] &&
+                      (dato_flit_o[agent_idx].opcode == DATO_COMP_DATA) &&
+                      (dato_flit_o[agent_idx].grant inside {CS_E, CS_M}) &&
+                      snp_unissued[dato_flit_o[agent_idx].trk])
+    `NHN_ASSERT_NEVER(a_top_exclusive_comp_before_snoop,
+                      rspo_valid_o[agent_idx] && (rspo_flit_o[agent_idx].opcode == RSPO_COMP) &&
+                      (rspo_flit_o[agent_idx].grant inside {CS_E, CS_M}) &&
+                      snp_unissued[rspo_flit_o[agent_idx].trk])
+  end
+
 endmodule

@@ -24,6 +24,7 @@ package nhn_sf_model_pkg;
     agent_mask_t  fwd;
     bit           mem_read;
     bit           mem_read_if_no_fwd;
+    bit           mem_read_deferred;
     bit           mem_either;
     bit           check_grant;
     cstate_e      grant;
@@ -164,6 +165,7 @@ package nhn_sf_model_pkg;
     exp.fwd = '0;
     exp.mem_read = 1'b0;
     exp.mem_read_if_no_fwd = 1'b0;
+    exp.mem_read_deferred = 1'b0;
     exp.mem_either = 1'b0;
     exp.check_grant = 1'b0;
     exp.grant = CS_I;
@@ -228,7 +230,7 @@ package nhn_sf_model_pkg;
           exp.snp_valid = 1'b1;
           exp.snp_op = SNP_UNIQUE;
           exp.targets = others;
-          exp.mem_read = 1'b1;
+          exp.mem_read_deferred = 1'b1;
           exp.check_grant = 1'b1;
           exp.grant = CS_E;
         end else begin
@@ -294,10 +296,16 @@ package nhn_sf_model_pkg;
         exp.mem_read_if_no_fwd = 1'b0;
         exp.mem_either = 1'b1;
       end
+      if (exp.mem_read_deferred) begin
+        exp.mem_read_deferred = 1'b0;
+        exp.mem_read = 1'b1;
+      end
     end
+    // memory data that grants E waits for the SnpUnique multicast to leave
     if (exp.mem_read_if_no_fwd && exp.fwd == '0) begin
       exp.mem_read_if_no_fwd = 1'b0;
-      exp.mem_either = 1'b1;
+      if (exp.snp_op == SNP_UNIQUE) exp.mem_read_deferred = 1'b1;
+      else exp.mem_either = 1'b1;
     end
     if (!exp.snp_valid) begin
       exp.targets = '0;

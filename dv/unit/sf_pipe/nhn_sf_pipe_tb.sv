@@ -1066,6 +1066,10 @@ module nhn_sf_pipe_tb;
         error($sformatf("%s: snoop request fields differ from the decision", what));
       end
     end
+    if (act.mem_read_deferred != exp.mem_read_deferred) begin
+      error($sformatf("%s: mem_read_deferred %0d, expected %0d", what, act.mem_read_deferred,
+                      exp.mem_read_deferred));
+    end
     if (exp.mem_either) begin
       if (!(act.mem_read || act.mem_read_if_no_fwd)) error($sformatf("%s: no memory read", what));
     end else begin
