@@ -1202,6 +1202,47 @@ package nhn_tb_test_pkg;
       finish_traffic();
     endtask
 
+    // ReadUnique of a line two agents hold in S: snoop, AR and CompData, unloaded
+    task test_latency_unique_shared();
+      nhn_tb_txn txn;
+      line_t line = line_at(9, 101);
+      int snoop_latency = -1;
+      longint unsigned last_snoop = 0;
+      int ar_latency = -1;
+      mem_fixed = 1;
+      wait_init();
+      run(0, REQ_READ_SHARED, line, txn);
+      run(1, REQ_READ_SHARED, line, txn);
+      run(1, REQ_CLEAN_SHARED, line, txn);
+      expect_state(0, line, CS_S, "sharers before the ReadUnique");
+      expect_state(1, line, CS_S, "sharers before the ReadUnique");
+      repeat (20) @(posedge vif.clk);
+      mark_snoops(line);
+      run(2, REQ_READ_UNIQUE, line, txn);
+      expect_grant(txn, CS_E, 1, "ReadUnique of S");
+      expect_snoops(line, mask(0, 1), "ReadUnique of S");
+      for (int a = 0; a < 2; a++) begin
+        foreach (env.agents[a].snp_log[k]) begin
+          if (env.agents[a].snp_log[k].flit.line == line &&
+              env.agents[a].snp_log[k].cycle >= txn.send_cycle) begin
+            int latency = int'(env.agents[a].snp_log[k].cycle - txn.send_cycle);
+            if (snoop_latency < 0 || latency < snoop_latency) snoop_latency = latency;
+            if (env.agents[a].snp_log[k].cycle > last_snoop)
+              last_snoop = env.agents[a].snp_log[k].cycle;
+          end
+        end
+      end
+      if (mem_ar_cycle.exists(line) && mem_ar_cycle[line] >= txn.send_cycle)
+        ar_latency = int'(mem_ar_cycle[line] - txn.send_cycle);
+      else fail("ReadUnique of S without an AR");
+      if (snoop_latency < 0) fail("ReadUnique of S without a snoop");
+      if (txn.done_cycle <= last_snoop) fail("CompData E before the last SnpUnique was sent");
+      report_target("latency_hit_unique", real'(snoop_latency), 6.0, 1);
+      $display("RESULT latency_unique_shared_ar %0d", ar_latency);
+      $display("RESULT latency_unique_shared_compdata %0d", int'(txn.done_cycle - txn.send_cycle));
+      finish_traffic();
+    endtask
+
     // streaming ReadShared misses: tput_<empty|full|window>_<seq|rand>_<c1|c4>
     //
     // The window variant fills the ways of its sets and gives each agent lines elsewhere, so
@@ -2710,6 +2751,7 @@ package nhn_tb_test_pkg;
         "r5_write_held": test_r5_write_held();
         "wb_stream": test_wb_stream();
         "latency": test_latency();
+        "latency_unique_shared": test_latency_unique_shared();
         "case1_clean_unique_dirty_owner": test_case1_clean_unique_dirty_owner();
         "case3_woken_successor_pin": test_case3_woken_successor_pin();
         "case6_reserve": test_case6_reserve();
