@@ -177,7 +177,8 @@ Snoops decided at P4 go to the SNP ports in the P4 cycle. A deferred snoop (a
 victim or request that waited for a data buffer) is stored in the snoop unit
 and issued from there, as described under the snoop unit below. The P4 snoop
 goes straight out only in a cycle when the agent's port holds no stored snoop
-and has a credit, and otherwise is stored like a deferred one. Stored snoops to
+and has a credit, and otherwise is stored like a deferred one. A forwarding
+SnpUnique goes straight out only when every target of its request does. Stored snoops to
 one agent leave in the order in which they were stored. No other order between
 snoops to one agent is kept, because two live snoops are never for the same
 line.
@@ -665,6 +666,31 @@ take it ahead of an older snoop that waits for it. A picked tracker whose port
 was loaded by the pick of the cycle before loads nothing and becomes a candidate
 again when the port frees.
 
+A forwarding SnpUnique makes its owner send CompData E or M, so it must not
+leave ahead of another snoop of its transaction. At P4 its straight path is
+taken only when every target's port is ready for a straight snoop, which is
+known from port registers. A stored forwarding SnpUnique is loaded like any
+other but is gated in its port register. The gated snoop leaves no stored snoop
+or straight snoop past it, and its port is not free. Each cycle a tracker is
+ready when none of its pending bits is set and every port register that holds
+one of its snoops has a credit. The gated snoops of a ready tracker are released
+and leave in the next cycle. Its other held snoops have left by then, because a
+held snoop that is not gated leaves in the cycle it has a credit. When every
+target may own the line (the owner is not known), all of them are gated and
+leave together. The oldest tracker with stored snoops is never behind a gated
+snoop of a younger one, because stored snoops reach each port oldest first, so
+gated snoops cannot wait on each other.
+
+The unit also keeps a registered flag per tracker that is set while the tracker
+has a snoop that has not left on SNP. It is set from the cycle after a snoop
+request is taken with a target stored (any deferred request sets it) and clears
+in the second cycle after the last snoop leaves. A ReadUnique, or a CleanUnique
+that is not exactly listed, of an S line has no owner to forward, so its memory
+data grants E and is read from the tracker as a deferred read. The tracker asks
+for the read only while its flag is clear, so the CompData cannot leave before
+an invalidation that is still stored. When every SnpUnique goes out from P4, the
+deferred read reaches AR 3 cycles later than a P4 read would.
+
 Responses arrive on the four RSP_IN lanes, and lane k carries only the agents
 whose index is k modulo 4. Each lane decodes its tracker index once and looks up
 the pending and owed bits of its own agents only. A response is accepted when
@@ -688,9 +714,12 @@ response is not written again before then.
    * - Pending and owed matrices
      - 2 x 64 x 16
      - 2 x 16 x 4
-   * - Port registers (held flit, valid, free flag, credit count)
-     - 16 x 66
-     - 4 x 62
+   * - Port registers (held flit, valid, gate, release, free flag, credit count)
+     - 16 x 68
+     - 4 x 64
+   * - Flags of trackers with a snoop not yet sent
+     - 64
+     - 16
    * - Age bits, one per pair of trackers
      - 2,016
      - 120
@@ -707,7 +736,8 @@ response is not written again before then.
 No structure is repeated per agent over the payload of every tracker. Beyond the
 storage, the logic that grows with trackers times agents is a few gates per bit
 of the two matrices (the pick requests, the load and forward selection, and the
-response update). The age bits and the oldest-first compare grow with the square
+response update) and a decode of each port's held tracker for the flags and the
+release. The age bits and the oldest-first compare grow with the square
 of the trackers, at a few gates per pair.
 
 Snoop filter storage

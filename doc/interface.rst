@@ -444,6 +444,8 @@ undefined.
   state.
 * An agent sends CompAck for every CompData or Comp of a ReadShared,
   ReadUnique, CleanUnique or MakeUnique, and for no other completion.
+* An agent applies every snoop it has received before it uses data or a
+  completion that reaches it in a later cycle.
 
 Snoops
 ------
@@ -509,12 +511,19 @@ After WriteBackFull the agent is in I. After WriteCleanFull it is in E if it was
 in M, in S if it was in O, and otherwise unchanged.
 
 Snoops to one agent pass through its SNP port, which holds at most one snoop
-that waits for a credit. A snoop goes out in the cycle its request is decided if
-the port holds no snoop and has a credit. Any other snoop is stored with its
-tracker until the port can take it. Stored snoops for one agent leave in the
-order in which they were stored, so a stored snoop follows at most
-``NumTrackers`` - 1 other stored snoops to that agent. A snoop that goes out at
-once can pass a stored snoop that has not yet reached the port.
+that waits for a credit. A snoop is issued in the cycle its flit is valid on
+SNP. It goes out in the cycle its request is decided if the port holds no snoop
+and has a credit. Any other snoop is stored with its tracker until the port can
+take it. Stored snoops for one agent leave in the order in which they were
+stored, so a stored snoop follows at most ``NumTrackers`` - 1 other stored
+snoops to that agent. A snoop that goes out at once can pass a stored snoop that
+has not yet reached the port.
+
+A SnpUnique with ``fwd`` set is never issued before another snoop of its
+transaction. It goes out at once only if every snoop of its transaction does.
+Otherwise it waits in its agent's port until every other snoop of the
+transaction has been issued or is issued in the same cycle, and the snoops
+stored behind it for that agent wait with it.
 
 SF entry
 --------
@@ -607,9 +616,9 @@ which can start the eviction of another line of the set (see Eviction).
    * - ReadUnique
      - S
      - SnpUnique to every holder
-     - read at once
+     - read once every SnpUnique has been issued
      - U, R
-     - CompData E without waiting for the snoops
+     - CompData E without waiting for the responses
    * - ReadUnique
      - U or O
      - SnpUnique fwd to the owner (to every holder if the owner is unknown or is R), SnpUnique to the others
@@ -702,10 +711,13 @@ Completion
 ReadShared, ReadUnique, CleanUnique and MakeUnique complete when the requester
 sends CompAck. The home treats the line as blocked until that CompAck and every
 snoop response of the transaction are in, and only then starts the next request
-to the line. A snoop counts as done from the cycle it is issued, so the home may
-send CompData E or M while invalidations of clean copies are still in flight.
-Other agents can observe the new value only after every such invalidation has
-been answered. The CompAck may arrive before the snoop responses.
+to the line. The home may send CompData E or M while invalidations of clean
+copies are still in flight, but never before every snoop of the transaction has
+been issued (see Snoops). Memory data is therefore read only after the last
+SnpUnique has been issued, and data forwarded by an owner follows from the rule
+for a forwarding SnpUnique. Other agents can observe the new value only after
+every such invalidation has been answered. The CompAck may arrive before the
+snoop responses.
 
 WriteBackFull and WriteCleanFull complete when their data (or cancel) has
 arrived and any write holds its write-tracking entry. They have no CompAck.
@@ -1044,10 +1056,12 @@ RSP_OUT and DAT_OUT traffic and resends within S.
 
 An agent that withholds its SNP, RSP_OUT or DAT_OUT credits delays only the
 transactions that must send to it, and the trackers of those transactions stay
-busy. Every bound above still holds for the other agents, with H and S measured
-on their own traffic while every agent returns its credits, as long as the
-busy trackers leave at least one tracker beyond the eviction reserve and the
-reservations of the classes with demand.
+busy. A forwarding SnpUnique of such a transaction that waits in another agent's
+SNP port also delays the snoops stored behind it. Every bound above still holds
+for the other agents, with H and S measured on their own traffic while every
+agent returns its credits, as long as none of their snoops waits behind such a
+forward and the busy trackers leave at least one tracker beyond the eviction
+reserve and the reservations of the classes with demand.
 
 With the same agents and the I/O port idle, an agent of the formal build that holds a
 retried request and no grant of its class receives a CreditGrant of that class within

@@ -188,9 +188,6 @@ corruption or hang. Every unit is built. These are missing:
   since (doc/results.rst, Wire allowance).
 - The large build's window streaming variant on random sets with four classes gives
   0.437 lines per cycle against 0.45.
-- Whether the home may send CompData E or M for a ReadUnique while its invalidating
-  snoop still waits in the home for an SNP credit is an open question of the
-  specification (see `random_io_slow_snoop` below).
 
 ## Known issues
 
@@ -255,13 +252,6 @@ items, one line each, with the figures.
 - At the fast corner (BC), OpenSTA reports that the timing arcs of the XOR and XNOR
   cells of the platform's FF library are not found in the SS library cells (STA-1111),
   so the fast-corner delays of those cells are in doubt.
-- `random_io_slow_snoop` fails in both builds on the testbench's single-writer rule.
-  When an agent holds its snoops late, the home stores the SnpUnique of a ReadUnique to
-  an S line and sends CompData E at once, so another agent holds E or M beside the old S
-  copy until the snoop arrives. The check counts the copy as gone only once the snoop
-  reaches the agent, and the specification does not say whether a stored snoop counts
-  as issued (Completion). If it does, the agent with the old S copy can still read it
-  after reading, through another line, a value that the new owner wrote later.
 - `.ci/run` took about 14.5 minutes with four jobs at a load average of 4 to 6 and
   about 56 minutes of CPU time, so on two cores it would take at least 28 minutes, close
   to the half-hour aim. No run on two cores was measured.
