@@ -567,6 +567,8 @@ package nhn_tb_pkg;
     longint unsigned send_cycle;
     longint unsigned send_at;
     longint unsigned done_cycle;
+    // first CompData beat at the agent's DAT_OUT port
+    longint unsigned data_cycle;
     logic [LineOffW-1:0] offset;
     logic [63:0] operand;
     logic [63:0] compare;
@@ -1434,6 +1436,8 @@ package nhn_tb_pkg;
         dato_given--;
         dato_seen++;
         dato_q.push_back(dato);
+        if (by_id.exists(dato.txn_id) && by_id[dato.txn_id].data_cycle == 0)
+          by_id[dato.txn_id].data_cycle = now;
         if (dato.beat == 0 && by_id.exists(dato.txn_id) && is_atomic(by_id[dato.txn_id].op) &&
             !by_id[dato.txn_id].bad)
           atomic_ref.arrived(by_id[dato.txn_id], dato.data[63:0], dato.err);

@@ -2497,6 +2497,7 @@ package nhn_tb_test_pkg;
     `include "nhn_tb_cover_tests.svh"
     `include "nhn_tb_snoop_bound_tests.svh"
     `include "nhn_tb_snoop_order_tests.svh"
+    `include "nhn_tb_stored_snoop_tests.svh"
 
     // every atomic on an uncached, dirty, shared and clean line, each result read back
     task test_atomic_ops();
@@ -2746,6 +2747,7 @@ package nhn_tb_test_pkg;
           run_atomic_test(name, found);
           if (!found) run_retry_test(name, found);
           if (!found) run_cover_test(name, found);
+          if (!found) run_stored_snoop_test(name, found);
           if (found) return;
           if (name.len() > 5 && name.substr(0, 4) == "tput_") test_tput(name);
           else if (is_ctl_test(name)) run_ctl_test(name);
