@@ -262,6 +262,12 @@ items, one line each, with the figures.
   reaches the agent, and the specification does not say whether a stored snoop counts
   as issued (Completion). If it does, the agent with the old S copy can still read it
   after reading, through another line, a value that the new owner wrote later.
+  The directed tests `unique_read_stored_snoop`, `unique_fwd_stored_snoop` and
+  `unique_read_message_passing` reach this case on purpose and fail in both builds,
+  with CompData E or M 316 to 346 cycles ahead of the SnpUnique (`make test`, commit
+  07c7017). They take a snoop as issued once it leaves the home on SNP.
+  `unique_read_credit_free`, the same read with one SNP credit of the holder left,
+  passes.
 - `.ci/run` took about 14.5 minutes with four jobs at a load average of 4 to 6 and
   about 56 minutes of CPU time, so on two cores it would take at least 28 minutes, close
   to the half-hour aim. No run on two cores was measured.
