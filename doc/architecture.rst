@@ -178,10 +178,10 @@ victim or request that waited for a data buffer) is stored in the snoop unit
 and issued from there, as described under the snoop unit below. The P4 snoop
 goes straight out only in a cycle when the agent's port holds no stored snoop
 and has a credit, and otherwise is stored like a deferred one. A forwarding
-SnpUnique goes straight out only when every target of its request does. Stored snoops to
-one agent leave in the order in which they were stored. No other order between
-snoops to one agent is kept, because two live snoops are never for the same
-line.
+SnpUnique goes straight out only when every target of its request does. Stored
+snoops to one agent leave in the order in which they were stored. No other
+order between snoops to one agent is kept, because two live snoops are never
+for the same line.
 
 Second request from one agent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -670,8 +670,8 @@ A forwarding SnpUnique makes its owner send CompData E or M, so it must not
 leave ahead of another snoop of its transaction. At P4 its straight path is
 taken only when every target's port is ready for a straight snoop, which is
 known from port registers. A stored forwarding SnpUnique is loaded like any
-other but is gated in its port register. The gated snoop leaves no stored snoop
-or straight snoop past it, and its port is not free. Each cycle a tracker is
+other but is gated in its port register. While it is gated, no stored or
+straight snoop passes it and its port is not free. Each cycle a tracker is
 ready when none of its pending bits is set and every port register that holds
 one of its snoops has a credit. The gated snoops of a ready tracker are released
 and leave in the next cycle. Its other held snoops have left by then, because a

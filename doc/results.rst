@@ -40,6 +40,11 @@ to a line outside it, after 1,500 cycles of warm-up.
      - 6 cycles
      - 6 cycles
      - at most 6
+   * - Latency of a ReadUnique of a line two agents hold in S, acceptance to SNP, AR
+       and first CompData (``latency_unique_shared``, 2cb4379)
+     - 6, 9 and 131 cycles
+     - 6, 9 and 131 cycles
+     - SNP at most 6
    * - Streaming ReadShared, empty caches (all four variants)
      - 0.458
      - 0.113
