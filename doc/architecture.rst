@@ -686,10 +686,12 @@ has a snoop that has not left on SNP. It is set from the cycle after a snoop
 request is taken with a target stored (any deferred request sets it) and clears
 in the second cycle after the last snoop leaves. A ReadUnique, or a CleanUnique
 that is not exactly listed, of an S line has no owner to forward, so its memory
-data grants E and is read from the tracker as a deferred read. The tracker asks
-for the read only while its flag is clear, so the CompData cannot leave before
-an invalidation that is still stored. When every SnpUnique goes out from P4, the
-deferred read reaches AR 3 cycles later than a P4 read would.
+data grants E and is read from the tracker as a deferred read. The tracker holds
+the read in a work bit and asks for it only in the cycle after it sees its flag
+clear, so the CompData cannot leave before an invalidation that is still stored,
+and the tracker AR arbiter still starts from tracker registers. When every
+SnpUnique goes out from P4, the deferred read reaches AR 4 cycles later than a
+P4 read would.
 
 Responses arrive on the four RSP_IN lanes, and lane k carries only the agents
 whose index is k modulo 4. Each lane decodes its tracker index once and looks up

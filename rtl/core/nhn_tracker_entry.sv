@@ -266,8 +266,8 @@ module nhn_tracker_entry
               work_d.snp_send  = act_i.snp_valid && act_i.need_dbuf && !act_i.dbuf_valid;
               // a merge reads memory from here once its buffer is held, never at P4
               work_d.ar_check  = act_i.mem_read_if_no_fwd && !(merge_op && !act_i.snp_valid);
-              work_d.ar_send   = (merge_op && act_i.mem_read_if_no_fwd && !act_i.snp_valid) ||
-                  act_i.mem_read_deferred;
+              work_d.ar_send   = merge_op && act_i.mem_read_if_no_fwd && !act_i.snp_valid;
+              work_d.issue_wait = act_i.mem_read_deferred;
               work_d.rd_wait   = act_i.mem_read;
               work_d.ack_wait  = act_i.wait_ack;
               work_d.buf_want  = act_i.need_dbuf && !act_i.dbuf_valid;
@@ -373,6 +373,12 @@ module nhn_tracker_entry
         end
         if (opd_done_i) begin
           work_d.opd_wait = 1'b0;
+        end
+
+        // a read that grants E or M is asked for once the snoop unit has sent every snoop
+        if (work_q.issue_wait && !snp_unissued_i) begin
+          work_d.issue_wait = 1'b0;
+          work_d.ar_send    = 1'b1;
         end
 
         // merge, once the line is in the buffer: an atomic goes to the ALU, and a read error
@@ -502,8 +508,7 @@ module nhn_tracker_entry
           req: req_q
       };
 
-  // a read that grants E or M waits until the snoop unit has sent every snoop of the tracker
-  assign ar_want_o = in_exec && work_q.ar_send && (!merge_op || buf_held_q) && !snp_unissued_i;
+  assign ar_want_o = in_exec && work_q.ar_send && (!merge_op || buf_held_q);
 
   assign snp_want_o = in_exec && work_q.snp_send && !work_q.buf_want;
   assign snp_o = '{
@@ -692,12 +697,14 @@ module nhn_tracker_entry
   `NHN_INVARIANT(i_copy_work, !copy_back || refused_q || !(work_q.snp_wait || work_q.snp_send ||
                  work_q.ar_check || work_q.ar_send || work_q.rd_wait || work_q.ack_wait ||
                  work_q.comp_send))
-  `NHN_INVARIANT(i_read_work, !(work_q.ar_check || work_q.ar_send || work_q.rd_wait) ||
+  `NHN_INVARIANT(i_read_work, !(work_q.issue_wait || work_q.ar_check || work_q.ar_send ||
+                 work_q.rd_wait) ||
                  (!evict_q && !refused_q && !work_q.comp_send &&
                   (req_q.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE} ||
                    home_op)))
   `NHN_INVARIANT(i_read_steps, !(work_q.ar_check && (work_q.ar_send || work_q.rd_wait)) &&
-                 !(work_q.ar_send && work_q.rd_wait))
+                 !(work_q.ar_send && work_q.rd_wait) &&
+                 !(work_q.issue_wait && (work_q.ar_check || work_q.ar_send || work_q.rd_wait)))
   `NHN_INVARIANT(i_snp_steps, !work_q.snp_send || work_q.snp_wait)
   `NHN_INVARIANT(i_buffer_steps, !(work_q.buf_want && buf_held_q) &&
                  !(merge_op && work_q.rd_wait && !buf_held_q))

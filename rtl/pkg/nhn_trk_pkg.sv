@@ -18,6 +18,7 @@ package nhn_trk_pkg;
   typedef struct packed {
     logic snp_wait;
     logic snp_send;
+    logic issue_wait;
     logic ar_check;
     logic ar_send;
     logic rd_wait;
@@ -36,10 +37,10 @@ package nhn_trk_pkg;
   } trk_work_t;
 
   function automatic logic work_left(trk_work_t work);
-    return work.snp_wait || work.snp_send || work.ar_check || work.ar_send || work.rd_wait ||
-        work.ack_wait || work.buf_want || (work.data_want && !work.data_seen) || work.wr_need ||
-        work.dbid_send || work.comp_send || work.opd_wait || work.merging || work.alu_wait ||
-        work.cdata_send || work.wdone_send;
+    return work.snp_wait || work.snp_send || work.issue_wait || work.ar_check || work.ar_send ||
+        work.rd_wait || work.ack_wait || work.buf_want || (work.data_want && !work.data_seen) ||
+        work.wr_need || work.dbid_send || work.comp_send || work.opd_wait || work.merging ||
+        work.alu_wait || work.cdata_send || work.wdone_send;
   endfunction
 
   // atomic operation handed to the shared ALU
