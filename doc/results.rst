@@ -41,9 +41,9 @@ to a line outside it, after 1,500 cycles of warm-up.
      - 6 cycles
      - at most 6
    * - Latency of a ReadUnique of a line two agents hold in S, acceptance to SNP, AR
-       and first CompData (``latency_unique_shared``, 2cb4379)
-     - 6, 9 and 131 cycles
-     - 6, 9 and 131 cycles
+       and first CompData (``latency_unique_shared``, 8ee0823)
+     - 6, 10 and 132 cycles
+     - 6, 10 and 132 cycles
      - SNP at most 6
    * - Streaming ReadShared, empty caches (all four variants)
      - 0.458

@@ -252,11 +252,11 @@ items, one line each, with the figures.
 - At the fast corner (BC), OpenSTA reports that the timing arcs of the XOR and XNOR
   cells of the platform's FF library are not found in the SS library cells (STA-1111),
   so the fast-corner delays of those cells are in doubt.
-- `random_io_slow_snoop` on seed 102 of the small build (a `make regress` seed) fails the
-  retry monitor's round-robin check. A CreditGrant issued to agent 3 waited behind a
-  CompDBIDResp and a RetryAck in its RSP_OUT port and left after a grant issued a cycle
-  later to agent 1, so at the ports agent 3 followed N grants to other agents. The
-  specification does not say whether the grant bound counts grants as issued or as sent.
+- A CreditGrant can wait behind other RSP_OUT messages in its agent's port while a grant
+  of the same class issued later to another agent leaves at once, so counted at the ports
+  an agent can follow N grants of its class to other agents. The specification does not
+  say whether the grant bound counts grants as issued or as sent. The retry monitor
+  caught it once, in `random_io_slow_snoop` on a `make regress` seed of the small build.
 - `.ci/run` took about 14.5 minutes with four jobs at a load average of 4 to 6 and
   about 56 minutes of CPU time, so on two cores it would take at least 28 minutes, close
   to the half-hour aim. No run on two cores was measured.
