@@ -173,7 +173,7 @@ boundaries, because constants and unused outputs are not propagated into the nex
 and a path through several units is mapped in pieces. The SF bits are counted from the
 macros placed under the SF array instance.
 
-Commit 4884063 carries the shipped logic. Its ingress chooses the offer both without
+The table below times commit 4884063 without the wire allowance. Its ingress chooses the offer both without
 and with the CreditGrant of the cycle and lets the grant select one at the registers,
 so the grant choice no longer runs in series with the offer choice. Commit 913ac3b has
 the same logic with the earlier ingress, which chose the offer after the grant. Every
@@ -510,13 +510,62 @@ class register, and no endpoint fails. It took 8.5 minutes at a load average of 
    * - Failing endpoints, total negative slack
      - 0, 0 ps
 
-The small build of commit 604f03d, whose trackers and request pipeline are those that
-ship, also meets setup with the allowance. It has 205,738 cells and 27,060.8 um^2 of
-standard-cell area, 39.00 SF bits per tracked line in its netlist's macros, and no
-failing endpoint. Its worst register-to-register path (+55.9 ps, 45 cells) again runs
-from the request valid register of nhn_ingress_slots through the grant choice into the
-class masks. It took about 13 minutes at a load average of about 10. The large build has
-not been synthesized on a commit with these trackers and this request pipeline.
+The small build of commit 604f03d met setup with the allowance, with 205,738 cells, no
+failing endpoint and a worst register-to-register path of +55.9 ps (45 cells) from the
+request valid register of nhn_ingress_slots through the grant choice into the class
+masks. The large build of commit 2c827c8, with the same RTL, fails by -374.7 ps (TNS
+-1,545,164.2 ps) at 10,608 endpoints, with 650,850 cells and -288.2 ps register to
+register. Its worst paths are those of 65550f5: the ``req_flit_i`` input into the grant
+reservation counts (-374.7 ps, 40 cells, 375 endpoints), a tracker entry's phase
+register through the snoop arbiter into nhn_snoop (-288.2 ps, 54 cells, 8,736
+endpoints) and a stage valid register of nhn_req_pipe through nhn_trackers into the
+class masks of nhn_ingress_slots (-274.1 ps, 53 cells, 312 endpoints). It took about
+32 minutes on an otherwise idle machine.
+
+Commit 152cbf4 carries the shipped logic, with the snoop issue rule in nhn_snoop,
+nhn_trackers and nhn_req_pipe. Both builds fail setup with the allowance there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure (``make synth``, 152cbf4, 350 ps allowance)
+     - Large
+     - Small
+   * - Standard cells
+     - 659,426
+     - 206,262
+   * - Standard-cell area
+     - 82,935.5 um^2
+     - 27,044.8 um^2
+   * - SF bits per tracked line (netlist macros)
+     - 39.00
+     - 39.00
+   * - Worst setup slack
+     - -366.7 ps
+     - -0.9 ps
+   * - Worst register-to-register slack
+     - -360.2 ps
+     - -0.9 ps
+   * - Failing endpoints, total negative slack
+     - 9,483, -2,018,253.6 ps
+     - 2, -1.7 ps
+
+In the large build the worst paths run from the ``req_flit_i`` input into the grant
+reservation counts of nhn_ingress_grant (-366.7 ps, 35 cells, 322 endpoints), from a
+tracker entry's phase register through the snoop arbiter into the age bits of nhn_snoop
+(-360.2 ps, 56 cells, 8,800 endpoints) and from a stage valid register of nhn_req_pipe
+through nhn_trackers into the class masks of nhn_ingress_slots (-341.6 ps, 57 cells,
+327 endpoints). ``dato_valid_o`` (-112.9 ps) and nhn_trackers (-83.6 ps) also fail,
+while the atomic unit of nhn_data_path and nhn_mem_port, which failed on 2c827c8, pass.
+The second path lost 72 ps against 2c827c8. The take decode of the snoop request on
+it now also drives the per-tracker flags of snoops not yet issued, which is a likely
+cause that was not measured. The small build fails at two class-mask registers of
+nhn_ingress_slots, reached from the grant's taken register through the grant choice
+(-0.9 ps, 45 cells). That path lies inside nhn_ingress, whose sources did not change
+since 604f03d, where the same kind of path had +55.9 ps; the cause of the difference was
+not found. The large build took about 38 minutes and the small build about 9 minutes at
+a load average of 4 to 8.
 
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -790,18 +839,19 @@ Routed units
 ~~~~~~~~~~~~
 
 Every unit was laid out again with the port budgets above (``make pnr
-PNR_UNITS=<unit>``), and the table gives the commit of each run. Nine units pass.
-nhn_req_pipe routes with no DRC violation and meets setup, but fails hold at the fast
-corner by 1.9 ps at one endpoint (see nhn_req_pipe). The sources of each
-unit are those that ship, with one difference of no effect: after commit d5ad484 the
-package gained a source code that marks an eviction tracker, and the source field keeps
-its width in the pnr build. nhn_data_path was laid out on commit 4af8d8b, before the
-hold margin below was set, and meets hold at both corners without it.
+PNR_UNITS=<unit>``), and the table gives the commit of each run. Every unit passes. The
+sources of each unit are those that ship, with one difference of no effect: after
+commit d5ad484 the package gained a source code that marks an eviction tracker, and the
+source field keeps its width in the pnr build. nhn_snoop, nhn_trackers and
+nhn_req_pipe were laid out on commit 152cbf4, after the snoop issue rule changed them.
+nhn_data_path was laid out on commit 4af8d8b, before the hold margin below was set, and
+meets hold at both corners without it.
 
 Hold is repaired with 20 ps to spare (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``),
 because on commit 4af8d8b detailed routing left nine outputs of nhn_rsp_in 2.3 ps
 short of the fast-corner hold limit after the repair at global routing had found none.
-nhn_req_pipe is repaired to zero slack (see nhn_req_pipe).
+nhn_req_pipe is repaired to zero slack and checked again after routing (see
+nhn_req_pipe).
 
 .. list-table::
    :header-rows: 1
@@ -821,42 +871,42 @@ nhn_req_pipe is repaired to zero slack (see nhn_req_pipe).
      - ea1d2d5
      - d5ad484
      - d5ad484
+     - 152cbf4
      - d5ad484
-     - d5ad484
-     - ea1d2d5
+     - 152cbf4
      - 180ce6c
-     - 6975e4a
+     - 152cbf4
      - d5ad484
      - 4af8d8b
    * - Standard cells
      - 2,468
      - 696
      - 1,987
-     - 2,641
+     - 2,764
      - 8,399
-     - 7,287
+     - 7,253
      - 9,011
-     - 6,739
+     - 6,900
      - 34,807
      - 33,118
    * - Standard-cell area
      - 316.3 um^2
      - 96.9 um^2
      - 289.6 um^2
-     - 347.2 um^2
+     - 359.5 um^2
      - 1,073.6 um^2
-     - 874.3 um^2
+     - 878.9 um^2
      - 1,209.2 um^2
-     - 883.5 um^2
+     - 894.6 um^2
      - 4,515.9 um^2
      - 4,785.1 um^2
    * - Core area
      - 917.7 um^2
      - 310.8 um^2
      - 917.7 um^2
-     - 1,039.3 um^2
+     - 1,086.8 um^2
      - 6,021.4 um^2
-     - 2,729.5 um^2
+     - 2,774.9 um^2
      - 3,730.0 um^2
      - 17,759.1 um^2
      - 13,366.6 um^2
@@ -865,9 +915,9 @@ nhn_req_pipe is repaired to zero slack (see nhn_req_pipe).
      - 1,049.6 um^2
      - 391.5 um^2
      - 1,049.8 um^2
-     - 1,182.3 um^2
+     - 1,229.3 um^2
      - 6,362.1 um^2
-     - 2,965.1 um^2
+     - 2,999.2 um^2
      - 3,992.6 um^2
      - 18,384.8 um^2
      - 13,861.5 um^2
@@ -876,22 +926,22 @@ nhn_req_pipe is repaired to zero slack (see nhn_req_pipe).
      - 34.5%
      - 31.2%
      - 31.6%
-     - 33.4%
+     - 33.1%
      - 17.8%
-     - 32.0%
+     - 31.7%
      - 32.4%
-     - 43.1%
+     - 43.2%
      - 33.8%
      - 30.1%
    * - Nets routed, unrouted
      - 3,134, 0
      - 818, 0
      - 2,127, 0
-     - 2,997, 0
+     - 3,129, 0
      - 9,389, 0
-     - 8,179, 0
+     - 8,157, 0
      - 9,886, 0
-     - 7,544, 0
+     - 7,705, 0
      - 35,775, 0
      - 33,882, 0
    * - Router DRC violations
@@ -909,55 +959,55 @@ nhn_req_pipe is repaired to zero slack (see nhn_req_pipe).
      - 649.1 ps
      - 960.0 ps
      - 682.2 ps
-     - 670.8 ps
+     - 507.3 ps
      - 543.4 ps
-     - 222.3 ps
+     - 245.9 ps
      - 59.0 ps
-     - 109.6 ps
+     - 166.8 ps
      - 644.1 ps
      - 277.1 ps
    * - Worst hold slack, WC
      - 24.6 ps
      - 30.6 ps
      - 33.4 ps
-     - 30.5 ps
+     - 30.6 ps
      - 41.7 ps
-     - 32.6 ps
+     - 36.4 ps
      - 45.2 ps
-     - 51.4 ps
+     - 46.9 ps
      - 80.7 ps
      - 83.6 ps
    * - Worst setup slack, BC
      - 838.1 ps
      - 1,286.6 ps
      - 798.5 ps
-     - 789.2 ps
+     - 721.7 ps
      - 734.7 ps
-     - 587.3 ps
+     - 588.9 ps
      - 511.0 ps
-     - 514.4 ps
+     - 540.3 ps
      - 1,101.7 ps
      - 499.0 ps
    * - Worst hold slack, BC
      - 12.0 ps
      - 13.6 ps
      - 36.4 ps
-     - 12.6 ps
+     - 14.3 ps
      - 36.3 ps
-     - 16.2 ps
+     - 16.3 ps
      - 31.2 ps
-     - -1.9 ps
+     - 13.8 ps
      - 36.3 ps
      - 37.3 ps
    * - Flow time, router peak memory
      - 6 min, 1.8 GB
      - 6 min, 1.3 GB
      - 10 min, 1.8 GB
-     - 7 min, 1.8 GB
+     - 8 min, 1.8 GB
      - 20 min, 4.5 GB
-     - 23 min, 3.2 GB
+     - 22 min, 3.6 GB
      - 26 min, 3.8 GB
-     - about 23 min, not kept
+     - 23 min, 8.1 GB
      - 118 min, 11.3 GB
      - 85 min, 12.8 GB
 
@@ -986,10 +1036,16 @@ margin, on commit 180ce6c, hold repair in clock tree synthesis reached the resiz
 buffer limit after 1,548 buffers with -21 ps left, and the flow stopped. Repaired to zero
 slack, on commit 6975e4a, the unit routed with no DRC violation but failed hold at the
 fast corner by 1.9 ps at one endpoint, a write-data pin of an SF macro fed from the
-bank's write buffer. That run is the one in the table, and ``syn/config.mk`` keeps its
-settings. Repaired with 5 ps to spare, on commit 652f8d9, the same endpoint failed by
-2.0 ps and the worst setup slack at the slow corner fell to +40.4 ps, so the hold
-repair before routing does not reach that pin. The flow took about 23 minutes.
+bank's write buffer, because the repairs before routing time estimated wires. With
+5 ps to spare, on commit 652f8d9, the same endpoint failed by 2.0 ps.
+
+The unit is therefore repaired to zero slack before routing, and after detailed routing
+``syn/route_hold.tcl`` extracts the routed wires and, while the worst hold slack is
+negative, repairs hold with 5 ps to spare, places the new buffers and routes the changed
+nets again, at most three times. On commit c61b246, with one repair and the RTL before
+the snoop issue rule, this took the endpoint from -1.9 ps to a pass with 10 buffers (worst
+BC hold +0.2 ps). On commit 152cbf4, the run in the table, detailed routing left a worst
+BC hold slack of +13.8 ps, so the step made no repair.
 
 
 Gate-level simulation
@@ -1028,10 +1084,10 @@ and credit output, so the check can fail.
      - Netlist
      - Result
    * - ``make gls`` (``smoke``, seed 1)
-     - commit 604f03d, 92,207 cells
+     - commit 152cbf4, 91,122 cells
      - pass
    * - ``make gls-x``
-     - commit 604f03d, 92,207 cells
+     - commit 152cbf4, 91,122 cells
      - pass
    * - ``make gls`` (``smoke``, seed 1) with the platform's flop models
      - commit 913ac3b, 90,064 cells

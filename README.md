@@ -159,17 +159,15 @@ The other checks of a release have these results.
 
 | check | target | commit | result |
 |---|---|---|---|
-| SF bits per tracked line, netlist macros | `make synth` | 4884063 | 39.00 in both builds |
+| SF bits per tracked line, netlist macros | `make synth` | 152cbf4 | 39.00 in both builds |
 | setup at 450 MHz before placement, no wire allowance | `make synth` | 4884063 | both builds pass, large with +34.0 ps and small with +443.3 ps to spare |
-| setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | b8a1a58 | large fails by -316.0 ps at 10,366 endpoints |
-| setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | 65550f5 | large fails by -359.3 ps at 10,979 endpoints (-302.2 ps register to register), small passes with +88.6 ps register to register |
-| setup at 450 MHz before placement, 350 ps wire allowance, and SF bits per tracked line in the netlist | `make synth SYNTH_BUILDS=small` | 604f03d | small passes with +55.9 ps register to register and no failing endpoint, 39.00 bits; the large build was not run on this RTL |
-| layout of the pnr build, unit by unit, with the port budgets of syn/constraints.sdc | `make pnr` | 4af8d8b, d5ad484, ea1d2d5, 180ce6c, 6975e4a | 10 of 10 units routed with no DRC violation; 9 pass, and nhn_req_pipe fails hold at BC by -1.9 ps at one endpoint |
-| netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 604f03d | pass |
-| lint of the large, small, formal and pnr builds | `make lint` | f7813d9 | pass |
+| setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | 152cbf4 | large fails by -366.7 ps at 9,483 endpoints (-360.2 ps register to register), small fails by -0.9 ps at 2 endpoints |
+| layout of the pnr build, unit by unit, with the port budgets of syn/constraints.sdc | `make pnr` | 4af8d8b, d5ad484, ea1d2d5, 180ce6c, 152cbf4 | 10 of 10 units pass, with no DRC violation and no negative setup or hold slack at WC and BC |
+| netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 152cbf4 | pass |
+| lint of the large, small, formal and pnr builds | `make lint` | 152cbf4 | pass |
 | CI, four jobs | `.ci/run` | f7813d9 | pass in about 864 s at a load average of 4 to 6, with 337 of 342 tests (the five failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
 | random tests, 20 seeds | `make regress` | be8ea88 | 640 of 640 runs (the list then had 32 random tests, and now has 36) |
-| bounded proof to 18 cycles and proof harness in Verilator | `make formal` | f7813d9 | pass |
+| bounded proof to 18 cycles and proof harness in Verilator | `make formal` | 152cbf4 | pass |
 | k-induction of one active tracker per line | `make formal-prove` | 753c0aa | fails its induction step on `i_buffer_steps` |
 | k-induction of one active tracker per line on the pipeline and trackers | `make formal-one-active` | e307b74 | pass in 46 s, for trackers that were not refused |
 
@@ -180,12 +178,9 @@ synth` with the wire allowance, `make pnr` passes for every unit on the shipped 
 `make gls` and `make gls-x` pass on its netlist, and the known issues hold no data
 corruption or hang. Every unit is built. These are missing:
 
-- nhn_req_pipe fails hold at the fast corner in `make pnr` by -1.9 ps at one endpoint,
-  a write-data pin of an SF macro, on commit 6975e4a. The other nine units pass.
-- The large build fails setup in `make synth` with the 350 ps wire allowance, by
-  -359.3 ps at 10,979 endpoints on commit 65550f5, and `make synth` of the large build
-  has not been run on the current RTL, whose trackers and request pipeline have changed
-  since (doc/results.rst, Wire allowance).
+- Both builds fail setup in `make synth` with the 350 ps wire allowance on commit
+  152cbf4, the large build by -366.7 ps at 9,483 endpoints and the small build by
+  -0.9 ps at 2 endpoints (doc/results.rst, Wire allowance).
 - The large build's window streaming variant on random sets with four classes gives
   0.437 lines per cycle against 0.45.
 
@@ -195,15 +190,18 @@ Each item names what fails or is missing and why. dv/known_issues.txt lists the 
 items, one line each, with the figures.
 
 - The large build fails setup at 450 MHz in `make synth` with the 350 ps wire
-  allowance, by -359.3 ps at 10,979 endpoints on commit 65550f5 (-316.0 ps at 10,366 on
-  b8a1a58, before the served-in-turn ingress). The worst paths run from the `req_flit_i`
-  input into the grant counts of nhn_ingress_grant, from a stage valid register of
-  nhn_req_pipe through nhn_trackers into nhn_ingress_slots, and from a tracker entry's
-  phase register through the snoop arbiter of nhn_trackers into nhn_snoop. The allowance is the largest loss of worst slack from floorplan to
-  routed layout among the units, and single paths lost up to 715 ps (doc/results.rst,
-  Wire allowance). Only the units of the pnr build are laid out. The large build has not
-  been synthesized on the current RTL, whose trackers and request pipeline changed
-  after 65550f5.
+  allowance, by -366.7 ps at 9,483 endpoints on commit 152cbf4 (-374.7 ps at 10,608 on
+  2c827c8, before the snoop issue rule). The worst paths run from the `req_flit_i`
+  input into the grant counts of nhn_ingress_grant, from a tracker entry's phase
+  register through the snoop arbiter of nhn_trackers into nhn_snoop (-360.2 ps, 72 ps
+  worse than on 2c827c8), and from a stage valid register of nhn_req_pipe through
+  nhn_trackers into nhn_ingress_slots. The allowance is the largest loss of worst slack
+  from floorplan to routed layout among the units, and single paths lost up to 715 ps
+  (doc/results.rst, Wire allowance). Only the units of the pnr build are laid out.
+- The small build fails the same check by -0.9 ps at two class-mask registers of
+  nhn_ingress_slots on commit 152cbf4, on a path inside nhn_ingress from the grant's
+  taken register. nhn_ingress did not change since commit 604f03d, where the small build
+  passed with +55.9 ps, and the cause of the difference was not found.
 - In the large build `io_reserve_two_classes` and `random_io_reserve` fail because they
   do not reach their case. Under the served-in-turn rule the I/O reads of two reserved
   classes never wait together while an agent holds a granted request. The small build
@@ -212,10 +210,6 @@ items, one line each, with the figures.
   burst holds the line operations of every later burst in its direction, so the random
   I/O tests check only that a burst completes at least every 40,000 cycles. A loss of
   I/O bandwidth under agent load would not fail them.
-- nhn_req_pipe fails hold at the fast corner in `make pnr` by -1.9 ps at one endpoint,
-  from a word of bank 0's write buffer to a write-data pin of an SF macro, on commit
-  6975e4a. Hold repair to a 5 ps margin left the same pin 2.0 ps short, and a 20 ps
-  margin reached the resizer's buffer limit (doc/results.rst, nhn_req_pipe).
 - The large build's `tput_window_rand_c4` gives 0.437 lines per cycle against 0.45.
   The test sends each agent's Evicts to sets 128 + agent + 16k, so an agent's Evicts
   fall on the SF bank numbered by its class, and with the highest class served first
