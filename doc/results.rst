@@ -563,8 +563,9 @@ it now also drives the per-tracker flags of snoops not yet issued, which is a li
 cause that was not measured. The small build fails at two class-mask registers of
 nhn_ingress_slots, reached from the grant's taken register through the grant choice
 (-0.9 ps, 45 cells). That path lies inside nhn_ingress, whose sources did not change
-since 604f03d, where the same kind of path had +55.9 ps; the cause of the difference was
-not found. The large build took about 38 minutes and the small build about 9 minutes at
+since 604f03d, where the same kind of path had +55.9 ps, and a second run of the small
+build on commit f18f463, with the same RTL, gave the same -0.9 ps. The cause of the
+difference was not found. The large build took about 38 minutes and the small build about 9 minutes at
 a load average of 4 to 8.
 
 Units synthesized alone
@@ -1097,42 +1098,42 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` was run with ``env -i PATH=$PATH HOME=$(mktemp -d) CI=true CI_JOBS=4 bash
-.ci/run`` on a fresh clone of commit f7813d9, with four jobs, on a machine that was
-otherwise idle apart from the end of one layout (a load average of about 4 to 6 on
-eight cores). The run passed in about 864 s, about 14.5 minutes, and ``build/`` peaked
-at about 1,469 MB. The five failing tests are listed known issues. No run on two cores
+.ci/run`` on a fresh clone of commit f18f463, with four jobs, on a machine that was
+otherwise idle. The run passed in about 966 s, about 16 minutes, and ``build/`` peaked
+at about 1,486 MB. The three failing tests are listed known issues. No run on two cores
 was measured.
 
 .. list-table::
    :header-rows: 1
    :widths: 60 20 20
 
-   * - Step (``.ci/run``, f7813d9)
+   * - Step (``.ci/run``, f18f463)
      - Wall-clock
      - CPU
    * - ``make lint``
-     - 26 s
-     - 40 s
+     - 35 s
+     - 50 s
    * - ``make elab``
-     - 22 s
-     - 32 s
-   * - ``make test`` (342 tests, 337 pass, the 5 failures known issues)
-     - 357 s
-     - 1,796 s
-   * - ``make coverage`` (100% of 2,624 lines and 2,108 branches, 11 of 11 cover
+     - 30 s
+     - 41 s
+   * - ``make test`` (352 tests, 349 pass, the 3 failures known issues)
+     - 468 s
+     - 2,331 s
+   * - ``make coverage`` (100% of 2,661 lines and 2,135 branches, 11 of 11 cover
        points)
      - 9 s
      - 9 s
    * - ``make mutants`` (40 CI rows, all killed)
-     - 184 s
-     - 1,142 s
+     - 204 s
+     - 1,237 s
    * - ``make formal``
-     - 266 s
-     - 349 s
+     - 220 s
+     - 291 s
 
-The run used about 56 minutes of CPU time, so on two cores it would take at least 28
-minutes. The run before it, on commit 65550f5 with four jobs at a load average of about
-7 to 14, passed in 1,114 s.
+The run used about 66 minutes of CPU time, so on two cores it would take at least 33
+minutes, more than the half-hour aim. The run before it, on commit f7813d9 with four
+jobs at a load average of about 4 to 6, passed in 864 s with about 56 minutes of CPU
+time.
 
 Mutant builds
 ~~~~~~~~~~~~~

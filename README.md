@@ -165,7 +165,7 @@ The other checks of a release have these results.
 | layout of the pnr build, unit by unit, with the port budgets of syn/constraints.sdc | `make pnr` | 4af8d8b, d5ad484, ea1d2d5, 180ce6c, 152cbf4 | 10 of 10 units pass, with no DRC violation and no negative setup or hold slack at WC and BC |
 | netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 152cbf4 | pass |
 | lint of the large, small, formal and pnr builds | `make lint` | 152cbf4 | pass |
-| CI, four jobs | `.ci/run` | f7813d9 | pass in about 864 s at a load average of 4 to 6, with 337 of 342 tests (the five failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
+| CI, four jobs | `.ci/run` | f18f463 | pass in about 966 s on an otherwise idle machine, with 349 of 352 tests (the three failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
 | random tests, 20 seeds | `make regress` | be8ea88 | 640 of 640 runs (the list then had 32 random tests, and now has 36) |
 | bounded proof to 18 cycles and proof harness in Verilator | `make formal` | 152cbf4 | pass |
 | k-induction of one active tracker per line | `make formal-prove` | 753c0aa | fails its induction step on `i_buffer_steps` |
@@ -251,9 +251,9 @@ items, one line each, with the figures.
   an agent can follow N grants of its class to other agents. The specification does not
   say whether the grant bound counts grants as issued or as sent. The retry monitor
   caught it once, in `random_io_slow_snoop` on a `make regress` seed of the small build.
-- `.ci/run` took about 14.5 minutes with four jobs at a load average of 4 to 6 and
-  about 56 minutes of CPU time, so on two cores it would take at least 28 minutes, close
-  to the half-hour aim. No run on two cores was measured.
+- `.ci/run` took about 16 minutes with four jobs on an otherwise idle machine and about
+  66 minutes of CPU time, so on two cores it would take at least 33 minutes, more than
+  the half-hour aim. No run on two cores was measured.
 - The retry monitor measures H and S at the ports from above, so tests that hold
   responses or run long bursts raise the grant bound far above the waits it judges. It
   states no bound for a wait in which the agent stalled its RSP_OUT traffic, and it
