@@ -1436,8 +1436,8 @@ so errors of several agents in one cycle are all counted. Errors that depend on 
 transaction (``ERR_IDLE_TRK``, ``ERR_NOT_SNOOPED``, ``ERR_BAD_ACK``) and an
 undefined DAT_IN opcode are found when the flit leaves its input buffer,
 ``ERR_SECOND_REQ`` when the request leaves the request pipeline, ``ERR_MEM_READ``
-when the line's last beat leaves the read-data register, and the others when the
-flit is at the port or the AXI response is taken.
+in the cycle after the line's last beat leaves the read-data register, and the
+others when the flit is at the port or the AXI response is taken.
 
 .. list-table:: Delay until an error reaches ``ERR_COUNT`` and ``IRQ_STATUS``, in every build
    :header-rows: 1
