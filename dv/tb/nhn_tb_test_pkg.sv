@@ -1243,12 +1243,15 @@ package nhn_tb_test_pkg;
       finish_traffic();
     endtask
 
-    // streaming ReadShared misses: tput_<empty|full|window>_<seq|rand>_<c1|c4>
+    // streaming ReadShared misses: tput_<empty|full|window>[_spread]_<seq|rand>_<c1|c4>
     //
     // The window variant fills the ways of its sets and gives each agent lines elsewhere, so
-    // that every miss back-invalidates a clean line and every fill sends an Evict. Its window
-    // (+TPUT_WINDOW_SETS=), reads in flight per agent (+TPUT_READS=) and lines outside the
-    // window per agent (+TPUT_OUTSIDE=) can be swept.
+    // that every miss back-invalidates a clean line and every fill sends an Evict. Agent a's
+    // lines outside the window lie in SF bank a % banks, which in c4 is also its class, so all
+    // its Evicts use one bank. The spread variant turns each agent's lines through every bank.
+    // The window (+TPUT_WINDOW_SETS=), reads in flight per agent (+TPUT_READS=) and lines
+    // outside the window per agent (+TPUT_OUTSIDE=) can be swept.
+
     // fills, DAT_OUT beats and Evicts of every agent so far
     function automatic void stream_totals(output int unsigned fills, output int unsigned beats,
                                           output int unsigned evicts);
@@ -1265,6 +1268,7 @@ package nhn_tb_test_pkg;
     task test_tput(string name);
       bit full = name.substr(5, 8) == "full";
       bit window = name.substr(5, 10) == "window";
+      bit spread = window && name.len() > 18 && name.substr(12, 17) == "spread";
       bit random_addr;
       bit classes;
       real limit = (NumAgents > 4) ? 0.45 : 0.11;
@@ -1282,6 +1286,7 @@ package nhn_tb_test_pkg;
       longint unsigned busy_sum;
       longint unsigned window_start;
       int unsigned back_invalidations;
+      int unsigned agent_fills[NumAgents];
       real rate;
       random_addr = name.substr(name.len() - 7, name.len() - 4) == "rand";
       classes = name.substr(name.len() - 2, name.len() - 1) == "c4";
@@ -1313,10 +1318,12 @@ package nhn_tb_test_pkg;
 
         // lines outside the window, one to a set while sets last
         if (window) begin
+          int unsigned outside_sets = SfSets - fill_sets;
           for (int unsigned index = 0; index < outside * NumAgents; index++) begin
             int a = int'(index % NumAgents);
-            line_t line = line_at(fill_sets + index % (SfSets - fill_sets),
-                                  1 + index / (SfSets - fill_sets));
+            int unsigned round = index / NumAgents;
+            int unsigned place = spread ? round * NumAgents + (int'(round) + a) % NumAgents : index;
+            line_t line = line_at(fill_sets + place % outside_sets, 1 + place / outside_sets);
             void'(issue(a, REQ_READ_SHARED, line));
             stream_outside[a].push_back(line);
           end
@@ -1352,6 +1359,8 @@ package nhn_tb_test_pkg;
       stat_trk_busy_sum = 0;
       stat_trk_evict_sum = 0;
       stat_pass_sum = 0;
+      mem_fixed_slips = 0;
+      foreach (env.agents[a]) agent_fills[a] = env.agents[a].fills;
       window_start = now;
       for (int unsigned k = 0; k < span; k++) begin
         @(posedge vif.clk);
@@ -1388,9 +1397,17 @@ package nhn_tb_test_pkg;
         int unsigned evicts_done = 0;
         int unsigned evicts_retried = 0;
         int unsigned most_fills = 0;
-        foreach (stream_evict_txns[k])
-          if (stream_evict_txns[k].done && stream_evict_txns[k].done_cycle >= window_start)
-            evicts_done++;
+        int unsigned bank_evicts[SfBanks] = '{default: 0};
+        int unsigned evicts_off_bank = 0;
+        int unsigned class_fills[NumClasses] = '{default: 0};
+        foreach (stream_evict_txns[k]) begin
+          nhn_tb_txn txn = stream_evict_txns[k];
+          int unsigned bank = int'(line_set(txn.line)) % SfBanks;
+          if (!txn.done || txn.done_cycle < window_start) continue;
+          evicts_done++;
+          bank_evicts[bank]++;
+          if (bank != txn.agent % SfBanks) evicts_off_bank++;
+        end
         foreach (stream_evict_txns[k]) if (stream_evict_txns[k].retried) evicts_retried++;
         foreach (env.agents[a])
           if (env.agents[a].fills - stream_fill_mark[a] > most_fills)
@@ -1403,6 +1420,24 @@ package nhn_tb_test_pkg;
                  evicts_retried, stream_evict_txns.size());
         $display("RESULT %s_most_fills_of_one_agent %0d of %0d lines outside", name, most_fills,
                  outside);
+        foreach (bank_evicts[b])
+          $display("RESULT %s_bank_%0d_evicts %0d of %0d", name, b, bank_evicts[b], evicts_done);
+        foreach (env.agents[a])
+          class_fills[classes ? a % NumClasses : 0] += env.agents[a].fills - agent_fills[a];
+        if (classes)
+          foreach (class_fills[c])
+            $display("RESULT %s_class_%0d_fills %0d of %0d", name, c, class_fills[c], fills);
+
+        // an agent's Evicts stay in its own bank, or the spread variant gives every bank a
+        // share of at least four fifths of an even one
+        if (!spread && evicts_off_bank != 0)
+          fail($sformatf("case not reached: %0d Evicts outside their agent's bank",
+                         evicts_off_bank));
+        if (spread)
+          foreach (bank_evicts[b])
+            if (bank_evicts[b] * SfBanks * 5 < evicts_done * 4)
+              fail($sformatf("case not reached: bank %0d took %0d of %0d Evicts", b,
+                             bank_evicts[b], evicts_done));
         if (back_invalidations + NumTrackers < misses)
           fail($sformatf("case not reached: %0d back-invalidations for %0d misses",
                          back_invalidations, misses));
