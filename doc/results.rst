@@ -73,6 +73,10 @@ to a line outside it, after 1,500 cycles of warm-up.
      - 0.437 (missed)
      - 0.111
      - 0.45 / 0.11
+   * - Streaming ReadShared, window, rand c4, Evicts spread over the banks (commit 66bfd61)
+     - 0.453
+     - 0.111
+     - 0.45 / 0.11
    * - Write-back streaming
      - 0.349, 63 writes in flight
      - 0.119, 16 in flight
@@ -87,6 +91,9 @@ bank's write buffer in about 550 of the 3,000 cycles. A write buffer of three se
 every bank raised the figure to 0.440 and was not kept. The in-order window variant
 keeps 60.3 of the 64 trackers busy, 2.28 of them evicting, at 0.908 pipeline passes per
 cycle, and the four-class one 58.2 trackers at 0.840 passes per cycle.
+The same stream with each agent's lines outside the window turned through every bank
+(``tput_window_spread_rand_c4``) gives 0.453, so the miss comes from the load of one
+bank and not from the classes.
 
 With the SF full, the small build's ``tput_full_*`` tests keep 14.8 to 15.0 of its 16
 trackers busy, 0.39 to 0.56 of them evicting, at 0.160 to 0.199 pipeline
@@ -564,8 +571,14 @@ cause that was not measured. The small build fails at two class-mask registers o
 nhn_ingress_slots, reached from the grant's taken register through the grant choice
 (-0.9 ps, 45 cells). That path lies inside nhn_ingress, whose sources did not change
 since 604f03d, where the same kind of path had +55.9 ps, and a second run of the small
-build on commit f18f463, with the same RTL, gave the same -0.9 ps. The cause of the
-difference was not found. The large build took about 38 minutes and the small build about 9 minutes at
+build on commit f18f463, with the same RTL, gave the same -0.9 ps. The Yosys netlist
+of nhn_ingress_slots before mapping (``1_1_yosys_canonicalize.rtlil`` of ``make synth
+SYNTH_BUILDS=small`` on 604f03d and on the current RTL) is the same on both commits
+once the numbers of generated names and the source paths are removed. Yosys counts
+those numbers over the whole design, so they shift when any other unit changes, and
+they set the order of the logic that ABC receives. ABC mapped the module to 6,466
+cells on 604f03d and to 6,274 on the current RTL, while nhn_ingress_grant mapped to
+6,342 cells on both. The path has no margin against such a change. The large build took about 38 minutes and the small build about 9 minutes at
 a load average of 4 to 8.
 
 Units synthesized alone
@@ -1098,42 +1111,42 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` was run with ``env -i PATH=$PATH HOME=$(mktemp -d) CI=true CI_JOBS=4 bash
-.ci/run`` on a fresh clone of commit f18f463, with four jobs, on a machine that was
-otherwise idle. The run passed in about 966 s, about 16 minutes, and ``build/`` peaked
-at about 1,486 MB. The three failing tests are listed known issues. No run on two cores
-was measured.
+.ci/run`` on a fresh clone of commit 66bfd61, with four jobs, while other simulations
+kept the load average at about 4 to 7. The run passed in about 1,513 s, about 25
+minutes, and ``build/`` peaked at about 1,497 MB. The three failing tests are listed
+known issues. No run on two cores was measured.
 
 .. list-table::
    :header-rows: 1
    :widths: 60 20 20
 
-   * - Step (``.ci/run``, f18f463)
+   * - Step (``.ci/run``, 66bfd61)
      - Wall-clock
      - CPU
    * - ``make lint``
-     - 35 s
-     - 50 s
+     - 36 s
+     - 56 s
    * - ``make elab``
-     - 30 s
-     - 41 s
-   * - ``make test`` (352 tests, 349 pass, the 3 failures known issues)
-     - 468 s
-     - 2,331 s
+     - 43 s
+     - 58 s
+   * - ``make test`` (354 tests, 351 pass, the 3 failures known issues)
+     - 706 s
+     - 3,631 s
    * - ``make coverage`` (100% of 2,661 lines and 2,135 branches, 11 of 11 cover
        points)
-     - 9 s
-     - 9 s
+     - 20 s
+     - 20 s
    * - ``make mutants`` (40 CI rows, all killed)
-     - 204 s
-     - 1,237 s
+     - 302 s
+     - 1,658 s
    * - ``make formal``
-     - 220 s
-     - 291 s
+     - 406 s
+     - 500 s
 
-The run used about 66 minutes of CPU time, so on two cores it would take at least 33
-minutes, more than the half-hour aim. The run before it, on commit f7813d9 with four
-jobs at a load average of about 4 to 6, passed in 864 s with about 56 minutes of CPU
-time.
+The run used about 99 minutes of CPU time on a loaded machine. The run before it, on
+commit f18f463 on an otherwise idle machine, passed in about 966 s with about 66
+minutes of CPU time (test 2,331 s, mutants 1,237 s, formal 291 s), so on two cores it
+would take at least 33 minutes, more than the half-hour aim.
 
 Mutant builds
 ~~~~~~~~~~~~~

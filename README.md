@@ -154,6 +154,7 @@ variant, the write-back streaming figures and the I/O port rates.
 | streaming ReadShared, SF full (lowest of four variants) | 0.457 | 0.110 | at least 0.45 / 0.11 |
 | streaming ReadShared, window, in order, one class | 0.454 | 0.111 | at least 0.45 / 0.11 |
 | streaming ReadShared, window, random sets, four classes | 0.437, missed | 0.111 | at least 0.45 / 0.11 |
+| streaming ReadShared, window, random sets, four classes, Evicts over every bank (66bfd61) | 0.453 | 0.111 | at least 0.45 / 0.11 |
 
 The other checks of a release have these results.
 
@@ -165,7 +166,7 @@ The other checks of a release have these results.
 | layout of the pnr build, unit by unit, with the port budgets of syn/constraints.sdc | `make pnr` | 4af8d8b, d5ad484, ea1d2d5, 180ce6c, 152cbf4 | 10 of 10 units pass, with no DRC violation and no negative setup or hold slack at WC and BC |
 | netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 152cbf4 | pass |
 | lint of the large, small, formal and pnr builds | `make lint` | 152cbf4 | pass |
-| CI, four jobs | `.ci/run` | f18f463 | pass in about 966 s on an otherwise idle machine, with 349 of 352 tests (the three failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
+| CI, four jobs | `.ci/run` | 66bfd61 | pass in about 1,513 s while other simulations ran (966 s on an idle machine on f18f463), with 351 of 354 tests (the three failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
 | random tests, 20 seeds | `make regress` | be8ea88 | 640 of 640 runs (the list then had 32 random tests, and now has 36) |
 | bounded proof to 18 cycles and proof harness in Verilator | `make formal` | 152cbf4 | pass |
 | k-induction of one active tracker per line | `make formal-prove` | 753c0aa | fails its induction step on `i_buffer_steps` |
@@ -201,7 +202,11 @@ items, one line each, with the figures.
 - The small build fails the same check by -0.9 ps at two class-mask registers of
   nhn_ingress_slots on commit 152cbf4, on a path inside nhn_ingress from the grant's
   taken register. nhn_ingress did not change since commit 604f03d, where the small build
-  passed with +55.9 ps, and the cause of the difference was not found.
+  passed with +55.9 ps. Its Yosys netlist before mapping is the same in both, apart from
+  the numbers in generated names, which Yosys counts over the whole design and which
+  shift when any other unit changes. Those names order the logic that ABC receives, and
+  ABC mapped the same nhn_ingress_slots to 6,466 cells on 604f03d and 6,274 on 152cbf4.
+  The path therefore has no margin against a change of mapping elsewhere in the design.
 - In the large build `io_reserve_two_classes` and `random_io_reserve` fail because they
   do not reach their case. Under the served-in-turn rule the I/O reads of two reserved
   classes never wait together while an agent holds a granted request. The small build
