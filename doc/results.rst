@@ -92,8 +92,8 @@ every bank raised the figure to 0.440 and was not kept. The in-order window vari
 keeps 60.3 of the 64 trackers busy, 2.28 of them evicting, at 0.908 pipeline passes per
 cycle, and the four-class one 58.2 trackers at 0.840 passes per cycle.
 The same stream with each agent's lines outside the window turned through every bank
-(``tput_window_spread_rand_c4``) gives 0.453, so the miss comes from the load of one
-bank and not from the classes.
+(``tput_window_spread_rand_c4``) gives 0.453, so the miss comes from the Evicts of the
+class served first all falling on one bank.
 
 With the SF full, the small build's ``tput_full_*`` tests keep 14.8 to 15.0 of its 16
 trackers busy, 0.39 to 0.56 of them evicting, at 0.160 to 0.199 pipeline
@@ -573,11 +573,12 @@ nhn_ingress_slots, reached from the grant's taken register through the grant cho
 since 604f03d, where the same kind of path had +55.9 ps, and a second run of the small
 build on commit f18f463, with the same RTL, gave the same -0.9 ps. The Yosys netlist
 of nhn_ingress_slots before mapping (``1_1_yosys_canonicalize.rtlil`` of ``make synth
-SYNTH_BUILDS=small`` on 604f03d and on the current RTL) is the same on both commits
+SYNTH_BUILDS=small`` on 604f03d and on 9350d0d, whose RTL is that of 152cbf4) is the
+same on both commits
 once the numbers of generated names and the source paths are removed. Yosys counts
 those numbers over the whole design, so they shift when any other unit changes, and
 they set the order of the logic that ABC receives. ABC mapped the module to 6,466
-cells on 604f03d and to 6,274 on the current RTL, while nhn_ingress_grant mapped to
+cells on 604f03d and to 6,274 on 9350d0d, while nhn_ingress_grant mapped to
 6,342 cells on both. The path has no margin against such a change. The large build took about 38 minutes and the small build about 9 minutes at
 a load average of 4 to 8.
 
