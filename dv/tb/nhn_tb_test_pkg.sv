@@ -301,6 +301,7 @@ package nhn_tb_test_pkg;
       if (name == "m2_last_tracker_p0_p3") return 150000;
       if (is_ctl_test(name)) return ctl_cycle_limit(name);
       if (is_cover_test(name)) return 250000;
+      if (is_turn_grant_test(name)) return 400000;
       return 40000;
     endfunction
 
@@ -2574,6 +2575,7 @@ package nhn_tb_test_pkg;
     `include "nhn_tb_snoop_bound_tests.svh"
     `include "nhn_tb_snoop_order_tests.svh"
     `include "nhn_tb_stored_snoop_tests.svh"
+    `include "nhn_tb_turn_grant_tests.svh"
 
     // every atomic on an uncached, dirty, shared and clean line, each result read back
     task test_atomic_ops();
@@ -2825,6 +2827,7 @@ package nhn_tb_test_pkg;
           if (!found) run_retry_test(name, found);
           if (!found) run_cover_test(name, found);
           if (!found) run_stored_snoop_test(name, found);
+          if (!found) run_turn_grant_test(name, found);
           if (found) return;
           if (name.len() > 5 && name.substr(0, 4) == "tput_") test_tput(name);
           else if (is_ctl_test(name)) run_ctl_test(name);
