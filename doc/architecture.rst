@@ -24,7 +24,7 @@ Units
    * - ``nhn_ingress_slots``
      - Request slots (2 per agent, 4 for the I/O port), admission per slot,
        class selection with aging for requests and grants, the offer register
-       toward P0, the I/O grant flags
+       toward P0 and its skip of busy SF banks, the I/O grant flags
    * - ``nhn_ingress_retry``
      - RetryAck choice over the slots and the RetryAck or error Comp
    * - ``nhn_ingress_grant``
@@ -237,6 +237,19 @@ Reads have priority, so a sequential stream never stalls on its own writes. A
 full buffer stalls P0 for that bank. The large build has four banks and
 sustains one pass per cycle. The small build's single bank sustains one pass
 every two cycles under a continuous write load.
+
+The stall flag of each bank is formed from the pipeline registers and also goes
+to the ingress (``sf_bank_busy_o``). The offer choice leaves out every slot
+whose bank is stalled, and an offer whose bank is stalled ranks below any choice,
+so that a request to another bank replaces it whatever its class. Without this, a
+stream whose Evicts all fall in one bank kept a request for that bank in the
+offer register, and P0 idled with the other banks while the bank drained.
+Leaving the stalled banks out of every choice, rather than only while the offer
+waits, also keeps a request that would be refused in the next cycle out of the
+offer register. The bank of each slot is two address bits of its register, and
+the mask joins the idle term of the slot, ahead of the admission compare that
+ends on the class masks. The small build has one bank and no mask, so its order
+is unchanged.
 
 Eviction
 ~~~~~~~~

@@ -852,20 +852,28 @@ by that tracker.
 Retry and credit grants
 -----------------------
 
-Classes are chosen highest first, round robin inside a class. A request refused
-for lack of a tracker receives RetryAck with its ``txn_id`` and class, and the
-home owes that agent a grant for that class. At most one RetryAck is sent per
-cycle, in turn over the request slots, so a refused request whose agent has room
-in its RetryAck queue waits for at most one RetryAck per other slot. Grants are sent as CreditGrant with
-the class when a tracker can be given to it, round robin over the agents owed a
-grant of that class. The agent resends the request with ``granted`` set. A
-granted request is never refused again, so no requester is retried twice for one
-grant. An agent must never resend a retried request without a CreditGrant, and
-each resend uses exactly one grant of its class. CreditGrant carries only the
-class, so the agent may use it for any retried request of that class. The grant
-is owed from the cycle the RetryAck is sent on RSP_OUT, so an agent never
-receives a CreditGrant of a class before the RetryAck of that class that it
-answers.
+Classes are chosen highest first, round robin inside a class. The exception is
+an SF bank whose posted writes hold the pipeline. Requests to such a bank are
+passed over for as long as it is busy, and a request already offered to the
+pipeline that waits for it gives way to the first request to another bank in the
+same order, whatever the class of either. A request passed over is chosen in the
+usual order again once its bank can take a read, which it can after a cycle
+without a read of that bank, and its class keeps aging meanwhile. The small and
+formal builds have one bank, so there the order has no exception.
+
+A request refused for lack of a tracker receives RetryAck with its ``txn_id``
+and class, and the home owes that agent a grant for that class. At most one
+RetryAck is sent per cycle, in turn over the request slots, so a refused request
+whose agent has room in its RetryAck queue waits for at most one RetryAck per
+other slot. Grants are sent as CreditGrant with the class when a tracker can be
+given to it, round robin over the agents owed a grant of that class. The agent
+resends the request with ``granted`` set. A granted request is never refused
+again, so no requester is retried twice for one grant. An agent must never
+resend a retried request without a CreditGrant, and each resend uses exactly one
+grant of its class. CreditGrant carries only the class, so the agent may use it
+for any retried request of that class. The grant is owed from the cycle the
+RetryAck is sent on RSP_OUT, so an agent never receives a CreditGrant of a class
+before the RetryAck of that class that it answers.
 
 A grant holds a tracker from its issue until the granted request takes one, and
 the granted request waits in its slot if that tracker has not freed yet. An
@@ -919,7 +927,8 @@ the pipeline. The grant age counts the cycles in which the class owes a grant an
 receives none. A class whose age has reached its ``AGING_THRESHOLD`` is promoted
 and is served ahead of every class that is not promoted. Promoted classes are
 served in turn, so a promoted class waits for at most ``NumClasses`` - 1 grants
-(or pipeline entries) of other promoted classes.
+(or pipeline entries) of other promoted classes, not counting the entries made
+while its request is passed over for a busy SF bank.
 
 Short classes in turn
 ~~~~~~~~~~~~~~~~~~~~~

@@ -115,6 +115,7 @@ module nhn_formal_pipe_tb
       .new_slot_i        (new_slot_i),
       .new_needs_trk_i   (new_needs_trk_i),
       .new_ready_o       (new_ready),
+      .sf_bank_busy_o    (),
       .reent_valid_i     (reent_offer_valid),
       .reent_trk_i       (reent_trk),
       .reent_kind_i      (reent_kind),

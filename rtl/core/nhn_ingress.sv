@@ -23,6 +23,7 @@ module nhn_ingress
     output logic        [  ReqSlotW-1:0]         new_slot_o,
     output logic                                 new_needs_trk_o,
     input  logic                                 new_ready_i,
+    input  logic        [   SfBanks-1:0]         sf_bank_busy_i,
     // outcome of a tracker-less Evict at P4
     input  logic                                 evict_done_i,
     input  src_t                                 evict_done_src_i,
@@ -201,6 +202,7 @@ module nhn_ingress
       .new_slot_o            (new_slot_o),
       .new_needs_trk_o       (new_needs_trk_o),
       .new_ready_i           (new_ready_i),
+      .bank_busy_i           (sf_bank_busy_i),
       .evict_done_i          (evict_done_i),
       .evict_done_src_i      (evict_done_src_i),
       .evict_done_slot_i     (evict_done_slot_i),

@@ -22,6 +22,7 @@ module nhn_ingress_slots
     output logic        [  ReqSlotW-1:0]      new_slot_o,
     output logic                              new_needs_trk_o,
     input  logic                              new_ready_i,
+    input  logic        [   SfBanks-1:0]      bank_busy_i,
     // outcome of a tracker-less Evict at P4
     input  logic                              evict_done_i,
     input  src_t                              evict_done_src_i,
@@ -233,11 +234,38 @@ module nhn_ingress_slots
     end
   end
 
+  // A hot SF bank would otherwise hold the offer, and P0 with it, for as long as its write buffer
+  // stays full. So the choice passes over the slots of every busy bank, and an offer waiting on a
+  // busy bank is replaced whatever its rank. A slot passed over is chosen again once its bank
+  // drains, which takes a cycle without a read of that bank.
+  logic       offer_bank_busy;
+  slot_mask_t slot_bank_skip;
+
+  if (SfBanks > 1) begin : g_bank_skip
+    logic [NumSlots-1:0][BankW-1:0] slot_bank;
+    logic [   BankW-1:0]            offer_bank;
+
+    assign offer_bank      = set_bank(line_set(addr_line(offer_req_q.addr)));
+    assign offer_bank_busy = offer_valid_q && bank_busy_i[offer_bank];
+
+    for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
+      assign slot_bank[slot]      = set_bank(line_set(addr_line(slot_req_q[slot].addr)));
+      assign slot_bank_skip[slot] = bank_busy_i[slot_bank[slot]];
+    end
+  end else begin : g_one_bank
+    logic unused_bank_busy;
+
+    assign offer_bank_busy  = 1'b0;
+    assign slot_bank_skip   = '0;
+    assign unused_bank_busy = ^bank_busy_i;
+  end
+
   // candidates by class, without and with a grant sent in this cycle
   slot_mask_t [1:0]                 candidate;
   slot_mask_t [1:0][NumClasses-1:0] class_candidate;
   logic       [1:0][NumClasses-1:0] offer_has;
   slot_mask_t                       slot_idle;
+  slot_mask_t                       slot_open;
   logic                             admit;
   logic                             class_fits;
 
@@ -261,6 +289,7 @@ module nhn_ingress_slots
                   && granted_hold_i[slot_req_q[slot].qos]));
       slot_idle[slot] = slot_valid_q[slot] && !slot_wait_q[slot] && !slot_offered[slot]
           && !slot_held[slot];
+      slot_open[slot] = slot_idle[slot] && !slot_bank_skip[slot];
     end
     for (int unsigned sent = 0; sent < 2; sent++) begin
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
@@ -277,7 +306,7 @@ module nhn_ingress_slots
         end else begin
           admit = class_fits;
         end
-        candidate[sent][slot] = slot_idle[slot] && admit;
+        candidate[sent][slot] = slot_open[slot] && admit;
       end
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
         for (int unsigned slot = 0; slot < NumSlots; slot++) begin
@@ -467,9 +496,10 @@ module nhn_ingress_slots
   assign slot_granted_o = slot_granted;
   assign slot_req_o     = slot_req_q;
 
-  // offer: a refused offer stays unless the new choice ranks above it
+  // offer: a refused offer stays unless the new choice ranks above it, and on a busy bank it
+  // ranks lowest
   assign sel_rank   = {class_promoted[sel_class], sel_class};
-  assign offer_rank = {class_promoted[offer_req_q.qos], offer_req_q.qos};
+  assign offer_rank = offer_bank_busy ? '0 : {class_promoted[offer_req_q.qos], offer_req_q.qos};
   assign keep_offer = offer_valid_q && !new_ready_i && (!sel_valid || (offer_rank > sel_rank));
   assign load_offer = sel_valid && !keep_offer;
 

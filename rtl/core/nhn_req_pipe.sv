@@ -15,6 +15,7 @@ module nhn_req_pipe
     input  logic        [   ReqSlotW-1:0] new_slot_i,
     input  logic                          new_needs_trk_i,
     output logic                          new_ready_o,
+    output logic        [    SfBanks-1:0] sf_bank_busy_o,
     // sweep passes from the control unit
     input  logic                          walk_valid_i,
     input  set_t                          walk_set_i,
@@ -401,7 +402,8 @@ module nhn_req_pipe
       .p3_valid_i  (stage_valid_q[3]),
       .p3_set_i    (stage_set[3]),
       .probe_set_i (probe_set),
-      .probe_busy_o(probe_busy)
+      .probe_busy_o(probe_busy),
+      .bank_busy_o (sf_bank_busy_o)
   );
 
   // P1 hazard compare, P3 result

@@ -23,7 +23,9 @@ module nhn_sf_array
     input  set_t                          p3_set_i,
     // P0 candidates: pending write to the set, or a bank that cannot take a read
     input  set_t          [NumProbes-1:0] probe_set_i,
-    output logic          [NumProbes-1:0] probe_busy_o
+    output logic          [NumProbes-1:0] probe_busy_o,
+    // banks whose write buffer holds P0
+    output logic          [  SfBanks-1:0] bank_busy_o
 );
 
   localparam int unsigned InitCountW = RowW + 1;
@@ -94,7 +96,8 @@ module nhn_sf_array
     end
   end
 
-  assign rd_words_o = bank_words[rd_bank_q];
+  assign rd_words_o  = bank_words[rd_bank_q];
+  assign bank_busy_o = bank_stall;
 
   // probes
   always_comb begin

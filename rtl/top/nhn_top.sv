@@ -148,6 +148,7 @@ module nhn_top
   rspo_req_t                             grant_rsp;
   agent_mask_t                           grant_rsp_room;
   logic                                  new_ready;
+  logic        [    SfBanks-1:0]         sf_bank_busy;
   logic                                  evict_done;
   src_t                                  evict_done_src;
   logic        [   ReqSlotW-1:0]         evict_done_slot;
@@ -315,6 +316,7 @@ module nhn_top
       .new_slot_o        (new_slot),
       .new_needs_trk_o   (new_needs_trk),
       .new_ready_i       (new_ready),
+      .sf_bank_busy_i    (sf_bank_busy),
       .evict_done_i      (evict_done),
       .evict_done_src_i  (evict_done_src),
       .evict_done_slot_i (evict_done_slot),
@@ -362,6 +364,7 @@ module nhn_top
       .new_slot_i        (new_slot),
       .new_needs_trk_i   (new_needs_trk),
       .new_ready_o       (new_ready),
+      .sf_bank_busy_o    (sf_bank_busy),
       .reent_valid_i     (reent_valid),
       .reent_trk_i       (reent_trk),
       .reent_kind_i      (reent_kind),

@@ -78,6 +78,7 @@ module nhn_sf_pipe_tb;
 
   logic                          init_done;
   logic                          new_ready;
+  logic        [    SfBanks-1:0] sf_bank_busy;
   logic                          walk_ready;
   logic                          reent_ready;
   logic                          alloc_valid;
@@ -117,6 +118,7 @@ module nhn_sf_pipe_tb;
       .new_slot_i        (new_slot),
       .new_needs_trk_i   (new_needs_trk),
       .new_ready_o       (new_ready),
+      .sf_bank_busy_o    (sf_bank_busy),
       .reent_valid_i     (reent_valid),
       .reent_trk_i       (reent_trk),
       .reent_kind_i      (reent_kind),
@@ -224,6 +226,7 @@ module nhn_sf_pipe_tb;
   int           cov_complete;
   int           cov_pair;
   int           cov_same_set_b2b;
+  int           cov_bank_busy;
   int           cov_swept;
   int           cov_pair_cleared;
   int           cov_pair_kept;
@@ -586,6 +589,12 @@ module nhn_sf_pipe_tb;
     if (dbuf_alloc) begin
       if (!act_valid) error("dbuf_alloc_o without a decision");
       dbuf_counter++;
+    end
+
+    // the ingress passes over a busy bank, so P0 must refuse one
+    if (new_valid && sf_bank_busy[set_bank(line_set(addr_line(new_req.addr)))]) begin
+      cov_bank_busy++;
+      if (new_ready) error("a request entered P0 for a bank shown busy");
     end
     check_p0();
   endtask
@@ -1339,6 +1348,7 @@ module nhn_sf_pipe_tb;
     wait_idle(1'b0);
     $display("one-bank stream: %0d passes in %0d cycles", stream_p0_count,
              stream_last_p0 - stream_first_p0 + 1);
+    if (cov_bank_busy == 0) error("no request met a bank shown busy");
 
     // read back what the streams wrote
     for (int index = 0; index < stream; index++) begin
@@ -1535,7 +1545,7 @@ module nhn_sf_pipe_tb;
     stream_first_p0 = -1;
     reent_wins = 0;
     {cov_chain, cov_wake, cov_replay, cov_victim, cov_victim_pinned, cov_freed_in_flight} = '0;
-    {cov_bounce, cov_complete, cov_pair, cov_same_set_b2b} = '0;
+    {cov_bounce, cov_complete, cov_pair, cov_same_set_b2b, cov_bank_busy} = '0;
     new_req = '0;
     reent_req = '0;
     new_slot = '0;
