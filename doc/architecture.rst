@@ -347,6 +347,20 @@ short for the class with the turn, and its slots are taken out of the choice in
 the same way for that cycle. The turn follows the counts by up to three cycles,
 which the specification allows.
 
+Because a class with the turn is granted whatever grants the other classes hold,
+the grants held could outnumber the trackers. ``nhn_ingress_grant`` therefore
+registers a room flag, set while the grants held are at most
+``NumTrackers`` - 2, and issues no agent or I/O grant while it is clear. The
+flag lags the count by a cycle and at most one grant is issued per cycle, so the
+grants held reach at most ``NumTrackers``, which ``a_grant_reserve_held`` checks
+together with ``a_grant_held_step`` (the count grows by at most one per cycle).
+The flag gates the agent and I/O grant requests of each class ahead of the
+margin compare, because the path from ``req_flit_i`` to the grant counts is the
+longest of the large build. A short class that takes part in the turn only for
+its owed grants stops taking part while the flag is clear. Otherwise it could
+keep the turn with no grant to issue, while the granted requests of the other
+classes, whose entry is what lowers the grants held, waited behind it.
+
 RetryAcks take turns over the slots. With a fixed order, agents on low slots
 that were refused and sent again at once kept the RetryAck from the others,
 whose grants then stayed unused and held trackers, and the large build's

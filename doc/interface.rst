@@ -876,10 +876,12 @@ RetryAck is sent on RSP_OUT, so an agent never receives a CreditGrant of a class
 before the RetryAck of that class that it answers.
 
 A grant holds a tracker from its issue until the granted request takes one, and
-the granted request waits in its slot if that tracker has not freed yet. An
-Evict that cannot complete without a tracker is held to the same admission rule
-as any other request, so it takes a tracker only if the free trackers left after
-it cover the eviction reserve less the live evictions. Otherwise it receives
+the granted request waits in its slot if that tracker has not freed yet. No grant
+is issued in a cycle that follows one with ``NumTrackers`` - 1 or more grants
+held, so the grants held never outnumber the trackers. An Evict that cannot
+complete without a tracker is held to the same admission rule as any other
+request, so it takes a tracker only if the free trackers left after it cover the
+eviction reserve less the live evictions. Otherwise it receives
 RetryAck, or, if it was sent with ``granted`` set, waits in its slot without a
 second RetryAck. A request with ``granted`` set for which no grant of its class
 is outstanding is dropped and logged as ``ERR_NO_CREDIT``.
@@ -947,8 +949,11 @@ While at least two classes are short and no tracker is spare, the classes are
 served in turn. A short class takes part while it can use a tracker at once, that
 is, while a request of its class that needs a tracker waits in the request slots
 or an agent that has not given up its turn (see "Grant bound") is owed a grant of
-its class. A class also takes part while a granted request of its class (sent
-with ``granted`` set) waits in the request slots. The turn passes in class order
+its class. A class owed grants takes no part for them while the grants held leave
+no room for another grant (see "Retry and credit grants"), because in its turn
+the granted requests of the other classes, which make that room, would wait. A
+class also takes part while a granted request of its class (sent with
+``granted`` set) waits in the request slots. The turn passes in class order
 (0, 1, 2, 3, then 0 again) to the next class that takes part. A short class keeps
 the turn until it is no longer short or can no longer use a tracker at once, and
 a class that takes part only for a granted request keeps it until one of its
@@ -959,25 +964,28 @@ rules above apply alone.
 While the class whose turn it is is short, it is held to the eviction reserve
 alone. A request or an I/O request of that class is given a tracker whenever the
 free trackers left after it cover the eviction reserve less the live evictions,
-even though other classes are still short and even when the tracker backs a grant
-of another class. A grant of that class is issued whenever a tracker is free
-beyond the eviction reserve less the live evictions, or the draining trackers
-outnumber the grants held, whatever grants are already held. A grant counts
-toward its class at once, so the turn can pass on before the granted request has
-taken its tracker, and the next class can be granted against the same free
-tracker. Grants issued in turn can therefore outnumber the free trackers, and
-their granted requests wait in their slots until trackers free. The class whose
-turn it is therefore takes the next freed tracker, or a grant for it. Its granted requests need a free tracker beyond the
-eviction reserve less the live evictions, as at any time. Meanwhile a granted
-request of any other class waits in its slot without a second RetryAck, and the
-requests and grants of the other classes keep the rules above, in which the class
-whose turn it is counts as short. Requests that need no tracker are not held back.
+even though other classes are still short and even when the tracker backs a
+grant of another class. A grant of that class is issued whenever a tracker is
+free beyond the eviction reserve less the live evictions, or the draining
+trackers outnumber the grants held, whatever grants the other classes already
+hold, as long as the grants held leave room for it. A grant counts toward its
+class at once, so the turn can pass on before the granted request has taken its
+tracker, and the next class can be granted against the same free tracker. Grants
+issued in turn can therefore outnumber the free trackers, and their granted
+requests wait in their slots until trackers free. The class whose turn it is
+therefore takes the next freed tracker, or a grant for it. Its granted requests
+need a free tracker beyond the eviction reserve less the live evictions, as at
+any time. Meanwhile a granted request of any other class waits in its slot
+without a second RetryAck, and the requests and grants of the other classes keep
+the rules above, in which the class whose turn it is counts as short. Requests
+that need no tracker are not held back.
 
-The turn is decided from the tracker counts and the demand of up to three cycles
-before. A class can therefore take trackers for up to three cycles after its turn
-has ended, and a granted request of another class can wait for up to three cycles
-after no other class has the turn. A request of the class whose turn it is can
-also wait one cycle while a granted request chosen before it enters the pipeline.
+The turn is decided from the tracker counts, the grants held and the demand of
+up to three cycles before. A class can therefore take trackers for up to three
+cycles after its turn has ended, and a granted request of another class can wait
+for up to three cycles after no other class has the turn. A request of the class
+whose turn it is can also wait one cycle while a granted request chosen before
+it enters the pipeline.
 
 Grant bound
 ~~~~~~~~~~~
@@ -1021,8 +1029,9 @@ RSP_OUT and DAT_OUT traffic and resends within S.
   2 (H + S) cycles of the later of the RetryAck that made it owe one and its
   previous grant. It is promoted once it has owed a grant for T\ :sub:`c`
   cycles without receiving one, and then takes the next grant the admission
-  rule allows it, after at most K - 1 grants to other promoted classes. Every
-  tracker held at that moment frees within H + S cycles.
+  rule and the room for grants allow it, after at most K - 1 grants to other
+  promoted classes. Every tracker held at that moment frees within H + S
+  cycles.
 * A class with R\ :sub:`c` of at least 1 receives at least R\ :sub:`c` grants in
   every 2 (H + S) cycles in which it owes grants, whatever the load of the other
   classes and whatever T\ :sub:`c`.

@@ -199,6 +199,19 @@ module nhn_ingress_grant
 
   assign reserved_total = reserved_sum - count_t'(taken_granted_q);
 
+  // Room for a grant. The flag is a register, to keep the sum off the grant choice, so it lags a
+  // cycle, and a grant may be issued in each cycle. Stopping at two below the tracker count keeps
+  // the grants held within the trackers.
+  logic held_room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_room_q <= 1'b1;
+    end else begin
+      held_room_q <= (reserved_total <= count_t'(NumTrackers - 2));
+    end
+  end
+
   // A class holds its trackers and its agents' grants. The tracker that P0 took in the last cycle
   // is not in the class counts yet. A grant held by the I/O port does not count, because an I/O
   // request waits in the home and would otherwise end its class's shortfall while the freed
@@ -231,7 +244,9 @@ module nhn_ingress_grant
   // class 0 less its own shortfall, taken from registers, which keeps another sum of the
   // shortfalls off the margin cycle. A short class takes part only while it can use a tracker
   // at once, so that a class whose agent holds back its RetryAck or CreditGrant does not keep
-  // the turn.
+  // the turn. A class owed grants cannot use one while there is no room for a grant, and if it
+  // kept the turn then, the granted requests of the other classes, which make the room, would
+  // wait for it.
   logic   [NumClasses-1:0] short_class;
   logic   [NumClasses-1:0] short_ready;
   logic   [NumClasses-1:0] short_q;
@@ -505,9 +520,10 @@ module nhn_ingress_grant
         grant_req[cls][agent]  = (grant_owed[cls][agent] || (retry_wait_q[agent][cls] != '0))
             && !stalled[agent];
       end
-      agent_ready[cls] = ((grant_gnt[cls] & grant_owed[cls] & grant_rsp_room_i) != '0);
-      owed_ready[cls] = ((grant_owed[cls] & ~stalled) != '0);
-      io_first[cls] = io_wait_i[cls] && (!io_last_q[cls] || (grant_owed[cls] == '0));
+      agent_ready[cls] = held_room_q
+          && ((grant_gnt[cls] & grant_owed[cls] & grant_rsp_room_i) != '0);
+      owed_ready[cls] = held_room_q && ((grant_owed[cls] & ~stalled) != '0);
+      io_first[cls] = held_room_q && io_wait_i[cls] && (!io_last_q[cls] || (grant_owed[cls] == '0));
       grant_has_o[cls] = (agent_ready[cls] || io_first[cls]) && grant_ok[cls];
     end
   end
@@ -633,6 +649,9 @@ module nhn_ingress_grant
   `NHN_ASSERT_NEVER(a_grant_class_idle, grant_fire_o && !grant_has_o[grant_class_i])
   `NHN_ASSERT(a_grant_lost_used, (lost_i & ~used_i) == '0)
   `NHN_ASSERT(a_grant_reserve_held, reserved_total <= count_t'(NumTrackers))
+  `NHN_ASSERT(a_grant_held_step, !$past(rst_ni) || (reserved_total <= ($past(reserved_total)
+              + count_t'(1))))
+  `NHN_ASSERT_NEVER(a_grant_without_room, grant_fire_o && !held_room_q)
 
   `NHN_ASSERT_NEVER(a_grant_taken_unheld, taken_granted_q && (reserved_q[taken_class_q] == '0))
 
