@@ -161,21 +161,22 @@ Tracker requests
 ~~~~~~~~~~~~~~~~
 
 Every tracker asks for the shared resources on its own: P0 re-entry, the
-RSP_OUT queue, the atomic ALU, CompData and I/O write completion. Each of these
-has a registered round-robin issue stage. The winner over all trackers is
-registered and offered in the next cycle, and the offer is replaced every cycle
-whether it is taken or not, so a receiver that cannot take one tracker does not
-hold up the others. The offered tracker is left out of the next choice and is
-kept only when no other tracker asks, which is the order a plain round robin
-would give. The receiver's ready only forms the grant back to the tracker and
-never reaches the arbiter, because the arbiter over 64 trackers and the offer
-select do not fit in one cycle behind the P0 set compare. Deferred memory
-reads, memory writes and data buffer requests are chosen by a plain round robin
-in the cycle they are taken.
+RSP_OUT queue, the atomic ALU, CompData, I/O write completion and the snoop
+unit. Each of these has a registered round-robin issue stage. The winner over
+all trackers is registered and offered in the next cycle, and the offer is
+replaced every cycle whether it is taken or not, so a receiver that cannot take
+one tracker does not hold up the others. The offered tracker is left out of the
+next choice and is kept only when no other tracker asks, which is the order a
+plain round robin would give. The receiver's ready only forms the grant back to
+the tracker and never reaches the arbiter, because the arbiter over 64 trackers
+and the offer select do not fit in one cycle behind the P0 set compare or the
+snoop unit's age bits. Deferred memory reads, memory writes and data buffer
+requests are chosen by a plain round robin in the cycle they are taken.
 
 Snoops decided at P4 go to the SNP ports in the P4 cycle. A deferred snoop (a
-victim or request that waited for a data buffer) is stored in the snoop unit
-and issued from there, as described under the snoop unit below. The P4 snoop
+victim or request that waited for a data buffer) is offered from the trackers'
+issue register, taken by the snoop unit only in a cycle without a P4 snoop, and
+then stored and issued as described under the snoop unit below. The P4 snoop
 goes straight out only in a cycle when the agent's port holds no stored snoop
 and has a credit, and otherwise is stored like a deferred one. A forwarding
 SnpUnique goes straight out only when every target of its request does. Stored
@@ -710,15 +711,17 @@ gated snoops cannot wait on each other.
 
 The unit also keeps a registered flag per tracker that is set while the tracker
 has a snoop that has not left on SNP. It is set from the cycle after a snoop
-request is taken with a target stored (any deferred request sets it) and clears
-in the second cycle after the last snoop leaves. A ReadUnique, or a CleanUnique
-that is not exactly listed, of an S line has no owner to forward, so its memory
-data grants E and is read from the tracker as a deferred read. The tracker holds
-the read in a work bit and asks for it only in the cycle after it sees its flag
-clear, so the CompData cannot leave before an invalidation that is still stored,
-and the tracker AR arbiter still starts from tracker registers. When every
-SnpUnique goes out from P4, the deferred read reaches AR 4 cycles later than a
-P4 read would.
+request is taken with a target stored and clears in the second cycle after the
+last snoop leaves. A ReadUnique, or a CleanUnique that is not exactly listed, of
+an S line has no owner to forward, so its memory data grants E and is read from
+the tracker as a deferred read. The tracker holds the read in a work bit and
+asks for it only in the cycle after it sees its flag clear, so the CompData
+cannot leave before an invalidation that is still stored, and the tracker AR
+arbiter still starts from tracker registers. Such a request needs no data
+buffer, so its snoop request is always made at P4. This matters because the
+flag does not cover a deferred snoop that still waits in the trackers or their
+issue register. When every SnpUnique goes out from P4, the deferred read reaches
+AR 4 cycles later than a P4 read would.
 
 Responses arrive on the four RSP_IN lanes, and lane k carries only the agents
 whose index is k modulo 4. Each lane decodes its tracker index once and looks up

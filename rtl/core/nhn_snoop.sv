@@ -247,8 +247,7 @@ module nhn_snoop
 
     assign load_gate[agent_idx] = load_flit[agent_idx].fwd && (snp_op_e'(stored_op) == SNP_UNIQUE);
 
-    // Only the P4 snoop goes straight to the port. A deferred snoop from the trackers is stored
-    // first, because its arbitration cone is too long to reach the port.
+    // only the P4 snoop goes straight to the port
     assign bypass_valid[agent_idx] = p4_snp_valid_i && p4_targets[agent_idx] &&
         (!p4_gated[agent_idx] || p4_straight);
 
@@ -312,12 +311,16 @@ module nhn_snoop
   end
 
   // The flag is set from the cycle after a snoop request is taken with a target stored and
-  // stays set until the cycle after the tracker's last snoop leaves. A deferred request sets it
-  // whatever its targets, to keep the tracker arbiter's cone out of it.
+  // stays set until the cycle after the tracker's last snoop leaves. A deferred request never
+  // goes straight to a port, so it stores a target whenever one of its targets is connected.
+  logic trk_stored;
+
+  assign trk_stored = !p4_snp_valid_i && ((trk_snp_i.targets & connected_i) != '0);
+
   for (genvar trk_idx = 0; trk_idx < NumTrackers; trk_idx++) begin : g_unissued
     assign unissued_d[trk_idx] = (issue_q[trk_idx] != '0) || held_column[trk_idx] ||
         (p4_take[trk_idx] && ((p4_targets & ~bypass_taken) != '0)) ||
-        (in_take[trk_idx] && !p4_snp_valid_i);
+        (in_take[trk_idx] && trk_stored);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

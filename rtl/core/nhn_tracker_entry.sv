@@ -655,6 +655,10 @@ module nhn_tracker_entry
   `NHN_ASSERT_NEVER(a_alu_done_unwanted, alu_done_i && !work_q.alu_wait)
   `NHN_ASSERT_NEVER(a_merge_read_no_buffer, in_exec && merge_op && work_q.rd_wait && !buf_held_q)
 
+  // The snoop unit's flag misses a snoop that still waits here or in the issue register, so a
+  // read that waits on the flag must have sent every snoop from P4.
+  `NHN_ASSERT_NEVER(a_issue_wait_snoop_sent, work_q.issue_wait && work_q.snp_send)
+
   // grants
   `NHN_ASSERT_NEVER(a_reent_unwanted, reent_gnt_i && !reent_want_o)
   `NHN_ASSERT_NEVER(a_ar_unwanted, ar_gnt_i && !ar_want_o)

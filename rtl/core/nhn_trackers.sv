@@ -529,23 +529,19 @@ module nhn_trackers
   assign ar_gnt = ar_ready_i ? ar_pick : '0;
 
   // deferred snoops
-  trk_mask_t snp_pick;
-  trk_t      snp_idx;
-
-  nhn_rr_arb #(
-      .Width(NumTrackers)
-  ) u_snp_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (snp_want),
-      .advance_i(snp_ready_i),
-      .gnt_o    (snp_pick),
-      .idx_o    (snp_idx),
-      .valid_o  (snp_valid_o)
+  nhn_trk_issue #(
+      .Width  (NumTrackers),
+      .offer_t(snp_req_t)
+  ) u_snp (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .want_i (snp_want),
+      .offer_i(snp_offer),
+      .valid_o(snp_valid_o),
+      .offer_o(snp_o),
+      .ready_i(snp_ready_i),
+      .gnt_o  (snp_gnt)
   );
-
-  assign snp_o   = snp_offer[snp_idx];
-  assign snp_gnt = snp_ready_i ? snp_pick : '0;
 
   // memory writes
   trk_mask_t wr_pick;
