@@ -365,18 +365,20 @@ module nhn_ingress_slots
   assign sel_class     = grant_fire_i ? choice_class[1] : choice_class[0];
   assign grant_class_o = pick_class(grant_has_i, grant_promoted, grant_first_q);
 
-  // Round robin inside each class, from above the last offer and then from the bottom, with
-  // one mask for both candidate sets. The grant and the next mask come from prefix ORs of the
-  // requests, which keep a carry chain and an index decode off the mask.
+  // Round robin inside each class, from above the last offer and then from the bottom. The
+  // grant comes from prefix ORs of the candidates, which keep a carry chain off the choice.
+  // The class masks follow the offer register a cycle after it loads, so that P0 ready and the
+  // choice stay off them. In that cycle the new offer is already out of the choice.
   slot_mask_t [NumClasses-1:0]                 class_mask_q;
+  logic                                        offer_loaded_q;
   slot_mask_t [           1:0][NumClasses-1:0] class_gnt;
-  slot_mask_t [           1:0][NumClasses-1:0] class_mask_next;
   slot_mask_t [           1:0]                 choice_gnt;
   slot_idx_t                                   sel_slot;
   slot_mask_t                                  masked;
   slot_mask_t                                  below_masked;
   slot_mask_t                                  below_any;
   slot_mask_t                                  lower_mask;
+  slot_mask_t                                  offer_above;
 
   always_comb begin
     for (int unsigned sent = 0; sent < 2; sent++) begin
@@ -388,26 +390,34 @@ module nhn_ingress_slots
           below_any[bit_idx]    = |(class_candidate[sent][cls] & lower_mask);
         end
         if (masked != '0) begin
-          class_gnt[sent][cls]       = masked & ~below_masked;
-          class_mask_next[sent][cls] = below_masked;
+          class_gnt[sent][cls] = masked & ~below_masked;
         end else begin
-          class_gnt[sent][cls]       = class_candidate[sent][cls] & ~below_any;
-          class_mask_next[sent][cls] = below_any;
+          class_gnt[sent][cls] = class_candidate[sent][cls] & ~below_any;
         end
-        class_mask_next[sent][cls] = class_mask_next[sent][cls]
-            | {NumSlots{class_gnt[sent][cls][NumSlots-1]}};
       end
       choice_gnt[sent] = class_gnt[sent][choice_class[sent]];
     end
   end
 
+  // the slots above the offer, or every slot after the last
+  always_comb begin
+    offer_above = '1;
+    for (int unsigned slot = 0; slot < NumSlots - 1; slot++) begin
+      if (offer_slot_q == slot_idx_t'(slot)) begin
+        offer_above = ~((slot_mask_t'(2) << slot) - slot_mask_t'(1));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      class_mask_q <= '1;
+      offer_loaded_q <= 1'b0;
+      class_mask_q   <= '1;
     end else begin
+      offer_loaded_q <= load_offer;
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-        if (load_offer && (sel_class == class_t'(cls))) begin
-          class_mask_q[cls] <= grant_fire_i ? class_mask_next[1][cls] : class_mask_next[0][cls];
+        if (offer_loaded_q && (offer_req_q.qos == class_t'(cls))) begin
+          class_mask_q[cls] <= offer_above;
         end
       end
     end
