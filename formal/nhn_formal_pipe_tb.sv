@@ -80,6 +80,7 @@ module nhn_formal_pipe_tb
   req_t                         reent_req;
   logic                         reent_ready;
   trk_mask_t                    trk_busy_view;
+  trk_mask_t                    trk_entry_busy;
   trk_mask_t                    trk_evict_view;
   logic                         alloc_valid;
   trk_t                         alloc_trk;
@@ -122,6 +123,7 @@ module nhn_formal_pipe_tb
       .reent_req_i       (reent_req),
       .reent_ready_o     (reent_ready),
       .trk_busy_i        (trk_busy_view),
+      .trk_entry_busy_i  (trk_entry_busy),
       .trk_evict_i       (trk_evict_view),
       .alloc_valid_o     (alloc_valid),
       .alloc_trk_o       (alloc_trk),
@@ -169,6 +171,7 @@ module nhn_formal_pipe_tb
       .act_valid_i       (act_valid),
       .act_i             (act),
       .trk_busy_o        (trk_busy_view),
+      .trk_entry_busy_o  (trk_entry_busy),
       .trk_evict_o       (trk_evict_view),
       .trk_line_o        (trk_line_view),
       .trk_way_valid_o   (trk_way_valid),

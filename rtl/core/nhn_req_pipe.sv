@@ -30,6 +30,7 @@ module nhn_req_pipe
     output logic                          reent_ready_o,
     // tracker allocation at P0
     input  trk_mask_t                     trk_busy_i,
+    input  trk_mask_t                     trk_entry_busy_i,
     input  trk_mask_t                     trk_evict_i,
     output logic                          alloc_valid_o,
     output trk_t                          alloc_trk_o,
@@ -80,9 +81,10 @@ module nhn_req_pipe
   localparam int unsigned Stages = 4;
   localparam int unsigned WbufDepth = 2;
 
-  // The claims reach at most Stages + 1, so the spare count saturates just above that, which
-  // keeps the adder tree on the P0 ready path three bits wide.
-  localparam int unsigned SpareW = $clog2(Stages + 3);
+  // The claims reach at most Stages + 1, and up to two trackers taken in this cycle come off the
+  // counts after the adder trees, so the trees saturate just above Stages + 3, which keeps
+  // them four bits wide on the P0 ready path.
+  localparam int unsigned SpareW = $clog2(Stages + 5);
 
   typedef logic [SpareW-1:0] spare_t;
 
@@ -196,20 +198,6 @@ module nhn_req_pipe
     return node[1];
   endfunction
 
-  function automatic logic at_least_two(trk_mask_t mask);
-    logic any[2*NumTrackers];
-    logic many[2*NumTrackers];
-    for (int unsigned leaf = 0; leaf < NumTrackers; leaf++) begin
-      any[NumTrackers+leaf]  = mask[leaf];
-      many[NumTrackers+leaf] = 1'b0;
-    end
-    for (int unsigned inner = NumTrackers - 1; inner >= 1; inner--) begin
-      any[inner]  = any[2*inner] || any[2*inner+1];
-      many[inner] = many[2*inner] || many[2*inner+1] || (any[2*inner] && any[2*inner+1]);
-    end
-    return many[1];
-  endfunction
-
   for (genvar stage = 1; stage <= Stages; stage++) begin : g_stage_set
     assign stage_set[stage] = line_set(addr_line(stage_req_q[stage].addr));
   end
@@ -240,8 +228,6 @@ module nhn_req_pipe
   assign p4_take_mask = (stage_valid_q[Stages] && p4_take_q) ? trk_mask_t'(1) << p4_take_trk_q : '0;
   assign free_trk = ~trk_busy_i & ~p4_take_mask;
   assign free_low = free_trk & (~free_trk + trk_mask_t'(1));
-  assign free_any = (free_trk != '0);
-  assign free_many = at_least_two(free_trk);
 
   always_comb begin
     free_high = '0;
@@ -294,12 +280,27 @@ module nhn_req_pipe
       end
     end
   end
-  // An eviction tracker taken at P4 is counted as live in that cycle, because the eviction mask of
-  // the trackers shows it only from the next.
-  trk_mask_t p4_evict_mask;
+  // Tracker counts for P0 ready. The trees count the entries' own busy flags, which are
+  // registers, and the trackers written at P1 and taken at P3 for P4 are taken off after them,
+  // so the decode of the P4 take stays off the trees. Both trackers are idle in the entries and
+  // never the same. An eviction tracker taken at P4 is counted as live at once, because the
+  // eviction mask of the trackers shows it only from the next cycle.
+  logic   p4_take_now;
+  logic   p4_take_spare;
+  spare_t idle_count;
+  spare_t idle_taken;
+  spare_t spare_base;
+  spare_t spare_taken;
 
-  assign p4_evict_mask = p4_act_q.evict_valid ? p4_take_mask : '0;
-  assign spare_count   = count_spare(free_trk | trk_evict_i | p4_evict_mask);
+  assign p4_take_now   = stage_valid_q[Stages] && p4_take_q;
+  assign p4_take_spare = p4_take_now && !p4_act_q.evict_valid;
+  assign idle_count    = count_spare(~trk_entry_busy_i);
+  assign idle_taken    = spare_t'(alloc_valid_o) + spare_t'(p4_take_now);
+  assign spare_base    = count_spare(~trk_entry_busy_i | trk_evict_i);
+  assign spare_taken   = spare_t'(alloc_valid_o) + spare_t'(p4_take_spare);
+  assign spare_count   = spare_base - spare_taken;
+  assign free_any      = (idle_count > idle_taken);
+  assign free_many     = (idle_count > (idle_taken + spare_t'(1)));
 
   // A chained Evict takes a tracker at P3 only outside the eviction reserve. While one sits in
   // P3, P0 allocates only if both fit, because the ingress admitted the new pass without it.
@@ -666,6 +667,21 @@ module nhn_req_pipe
                     reent_go && (reent_kind_i == PIPE_REPLAY) && !replay_wait_q[reent_trk_i])
   `NHN_ASSERT_NEVER(a_pipe_reent_kind,
                     reent_valid_i && !(reent_kind_i inside {PIPE_WAKE, PIPE_REPLAY}))
+
+`ifndef SYNTHESIS
+  // the counts against the tracker masks they stand for, simulation only
+  trk_mask_t counted_free;
+  int        counted_spare;
+
+  assign counted_free  = ~trk_busy_i & ~p4_take_mask;
+  assign counted_spare = $countones(counted_free | trk_evict_i
+      | (p4_act_q.evict_valid ? p4_take_mask : '0));
+
+  `NHN_ASSERT(a_pipe_free_any, free_any == (counted_free != '0))
+  `NHN_ASSERT(a_pipe_free_many, free_many == ($countones(counted_free) >= 2))
+  `NHN_ASSERT(a_pipe_spare_count, (counted_spare >= (1 << SpareW) - 3) ?
+              (int'(spare_count) >= (1 << SpareW) - 3) : (int'(spare_count) == counted_spare))
+`endif
 
   // a forwarding snoop at P4 leaves the read to its tracker, which waits for CompAck
   `NHN_INVARIANT(i_p4_fwd, !p4_execute || (p4_act_q.snp_fwd == '0) ||

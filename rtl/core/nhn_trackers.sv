@@ -15,6 +15,7 @@ module nhn_trackers
     input  pipe_act_t                            act_i,
     // view for the pipeline
     output trk_mask_t                            trk_busy_o,
+    output trk_mask_t                            trk_entry_busy_o,
     output trk_mask_t                            trk_evict_o,
     output line_t      [NumTrackers-1:0]         trk_line_o,
     output trk_mask_t                            trk_way_valid_o,
@@ -268,8 +269,9 @@ module nhn_trackers
   // a tracker picked at P0 is written at P1 and counts as busy from then on
   assign alloc_mask = alloc_valid_i ? trk_mask_t'(1) << alloc_trk_i : '0;
 
-  assign trk_busy_o  = busy | act_alloc | alloc_mask;
-  assign trk_evict_o = busy & evict;
+  assign trk_busy_o       = busy | act_alloc | alloc_mask;
+  assign trk_entry_busy_o = busy;
+  assign trk_evict_o      = busy & evict;
 
   // a tracker taken at P4 shows its new line at once, because the P1 compare sees it as busy
   for (genvar trk = 0; trk < NumTrackers; trk++) begin : g_line

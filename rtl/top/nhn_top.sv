@@ -163,6 +163,7 @@ module nhn_top
   // tracker view and events
   logic                                  init_done;
   trk_mask_t                             trk_busy;
+  trk_mask_t                             trk_entry_busy;
   trk_mask_t                             trk_evict;
   line_t       [NumTrackers-1:0]         trk_line;
   trk_mask_t                             trk_way_valid;
@@ -371,6 +372,7 @@ module nhn_top
       .reent_req_i       (reent_req),
       .reent_ready_o     (reent_ready),
       .trk_busy_i        (trk_busy),
+      .trk_entry_busy_i  (trk_entry_busy),
       .trk_evict_i       (trk_evict),
       .alloc_valid_o     (alloc_valid),
       .alloc_trk_o       (alloc_trk),
@@ -418,6 +420,7 @@ module nhn_top
       .act_valid_i       (act_valid),
       .act_i             (act),
       .trk_busy_o        (trk_busy),
+      .trk_entry_busy_o  (trk_entry_busy),
       .trk_evict_o       (trk_evict),
       .trk_line_o        (trk_line),
       .trk_way_valid_o   (trk_way_valid),

@@ -68,6 +68,8 @@ module nhn_sf_pipe_tb;
   agent_mask_t                   walk_remove;
   agent_mask_t                   walk_absent;
   trk_mask_t                     trk_busy;
+  trk_mask_t                     trk_entry_busy;
+  trk_mask_t                     trk_evict;
   line_t       [NumTrackers-1:0] trk_line;
   trk_mask_t                     trk_way_valid;
   way_t        [NumTrackers-1:0] trk_way;
@@ -125,6 +127,8 @@ module nhn_sf_pipe_tb;
       .reent_req_i       (reent_req),
       .reent_ready_o     (reent_ready),
       .trk_busy_i        (trk_busy),
+      .trk_entry_busy_i  (trk_entry_busy),
+      .trk_evict_i       (trk_evict),
       .alloc_valid_o     (alloc_valid),
       .alloc_trk_o       (alloc_trk),
       .alloc_req_o       (alloc_req),
@@ -438,6 +442,9 @@ module nhn_sf_pipe_tb;
   function automatic void drive_trackers();
     for (int index = 0; index < num_trk; index++) begin
       trk_busy[index] = trk_tab[index].busy;
+      // the tracker written at P1 is not busy in its entry yet
+      trk_entry_busy[index] = trk_tab[index].busy && !(alloc_due && (alloc_due_trk == index));
+      trk_evict[index] = trk_tab[index].busy && trk_tab[index].evict;
       trk_line[index] = trk_tab[index].line;
       trk_way_valid[index] = trk_tab[index].busy && trk_tab[index].way_valid;
       trk_way[index] = trk_tab[index].way;
