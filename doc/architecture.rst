@@ -248,9 +248,8 @@ offer register, and P0 idled with the other banks while the bank drained.
 Leaving the stalled banks out of every choice, rather than only while the offer
 waits, also keeps a request that would be refused in the next cycle out of the
 offer register. The bank of each slot is two address bits of its register, and
-the mask joins the idle term of the slot, ahead of the admission compare that
-ends on the class masks. The small build has one bank and no mask, so its order
-is unchanged.
+the mask joins the idle term of the slot, ahead of the admission compare. The
+small build has one bank and no mask, so its order is unchanged.
 
 Eviction
 ~~~~~~~~
@@ -390,10 +389,15 @@ inside one cycle:
        the room of each queue is a function of two registers and feeds the grant
        and offer choice directly.
 
-The round-robin arbiters form both the grant and the next mask from prefix ORs
-of the requests, with no subtraction, and the offer register is loaded through
-the one-hot grant of the chosen class rather than a decoded slot index. None of
-this moves a decision to another cycle.
+The round-robin arbiters form the grant from prefix ORs of the requests, with
+no subtraction, and the offer register is loaded through the one-hot grant of
+the chosen class rather than a decoded slot index. The mask of a class moves to
+the slots above the offer in the cycle after the offer loads, from the offer
+register, so neither P0 ready nor the choice reaches the masks. In that cycle
+the offered slot is already out of the choice, and the order differs from a
+plain round robin only when a slot of the class becomes ready in that cycle
+between the class's previous offer and this one, which then goes ahead of the
+slots above the offer.
 
 A CreditGrant sent in a cycle changes which admission rule a waiting request of
 each class meets in that cycle, and the grant is decided late, after the grant
@@ -539,6 +543,14 @@ was woken for, and with the SF full in the small build the same replay could par
 ten times in a row. An eviction tracker taken at P4 counts as live in that cycle,
 as it does in the counts of the ingress, although the eviction mask of the
 trackers shows it only from the next cycle.
+
+These counts are on the path from the P4 registers to P0 ready and on into the
+offer choice of the ingress. Their adder trees therefore count the busy flags of
+the tracker entries, which are registers, and not the busy view of the
+pipeline, which also marks the tracker written at P1 and the one taken at P4
+from the decision of this cycle. Both of those trackers are idle in the entries,
+so each is taken off the tree's result as a single bit. The trees saturate at
+15, above the largest claim plus the two trackers taken off.
 
 Atomics and merges
 ------------------
