@@ -437,8 +437,8 @@ module nhn_ingress
 
 `ifndef SYNTHESIS
   // Every reservation of a class is one grant: issued to an agent and not yet used, held by the
-  // I/O port, carried by a request in a slot, or used by an offer in the last cycle, whose
-  // reservation drops a cycle late.
+  // I/O port, carried by a request in a slot, or used in the last cycle by an offer or by a
+  // refused flit, whose reservation drops a cycle late.
   int unsigned grants_held[NumClasses];
 
   always_comb begin
@@ -446,7 +446,8 @@ module nhn_ingress
       grants_held[cls] = int'(io_held[cls])
           + int'(u_grant.taken_granted_q && (u_grant.taken_class_q == class_t'(cls)));
       for (int unsigned agent = 0; agent < NumAgents; agent++) begin
-        grants_held[cls] = grants_held[cls] + int'(u_grant.issued_q[agent][cls]);
+        grants_held[cls] = grants_held[cls] + int'(u_grant.issued_q[agent][cls])
+            + int'(u_grant.lost_q[agent] && (u_grant.lost_class_q[agent] == class_t'(cls)));
       end
       for (int unsigned slot = 0; slot < AgentSlots; slot++) begin
         if (slot_valid[slot] && !slot_bad[slot] && slot_req[slot].granted &&

@@ -603,6 +603,21 @@ module nhn_ingress_grant
     end
   end
 
+  // A granted flit refused for its content gives its grant back a cycle late, which keeps the
+  // decode of the REQ flits off the reservation counts. The grant is held for that cycle.
+  agent_mask_t                  lost_q;
+  class_t      [NumAgents-1:0]  lost_class_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q       <= '0;
+      lost_class_q <= '0;
+    end else begin
+      lost_q       <= lost_i;
+      lost_class_q <= used_class_i;
+    end
+  end
+
   // Trackers held for grants. The grant of this cycle and a granted Evict that completed arrive
   // late, so the count is formed from the other terms first and then moved by one either way.
   count_t [NumClasses-1:0] reserve_drop;
@@ -614,7 +629,7 @@ module nhn_ingress_grant
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       reserve_drop[cls] = count_t'(taken_granted_q && (taken_class_q == class_t'(cls)));
       for (int unsigned agent = 0; agent < NumAgents; agent++) begin
-        if (lost_i[agent] && (used_class_i[agent] == class_t'(cls))) begin
+        if (lost_q[agent] && (lost_class_q[agent] == class_t'(cls))) begin
           reserve_drop[cls] = reserve_drop[cls] + count_t'(1);
         end
       end
