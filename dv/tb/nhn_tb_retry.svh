@@ -20,6 +20,7 @@ class nhn_tb_retry_stats;
   int unsigned others_since[NumAgents][NumClasses];
   int unsigned others_max[NumClasses];
   bit granted_now[NumAgents][NumClasses];
+  longint unsigned owed_from[NumAgents][NumClasses];
 
   // The round robin bound is checked in every test for an agent that sank its RSP_OUT
   // traffic while it was owed. An agent that stalls RSP_OUT marks its current wait.
@@ -114,6 +115,7 @@ class nhn_tb_retry_stats;
       granted_now[a][c] = 0;
       withheld[a][c] = 0;
       last_grant[a][c] = 0;
+      owed_from[a][c] = 0;
     end
     foreach (sent_granted[a]) sent_granted[a].delete();
     foreach (live_reqs[a]) live_reqs[a].delete();
@@ -160,6 +162,7 @@ class nhn_tb_retry_stats;
     if (owed_since[a][c].size() == 0) begin
       others_since[a][c] = 0;
       withheld[a][c] = 0;
+      owed_from[a][c] = cycle;
       wait_begin(a, c);
     end
     owed_since[a][c].push_back(cycle);
@@ -201,8 +204,11 @@ class nhn_tb_retry_stats;
 
     // Round robin over the agents owed a grant of the class. Grants of one cycle do not
     // count against each other, and the count is judged at the end of the cycle.
+    // A CreditGrant takes a cycle longer than a RetryAck from its issue to RSP_OUT, so a grant
+    // that leaves in the cycle after an agent's RetryAck was issued before that agent joined.
     foreach (others_since[b]) begin
       if (b == a || owed_since[b][c].size() == 0 || granted_now[b][c]) continue;
+      if (cycle <= owed_from[b][c] + 1) continue;
       others_since[b][c]++;
       passed_now[b][c] = 1;
     end
