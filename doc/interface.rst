@@ -1043,7 +1043,13 @@ RSP_OUT and DAT_OUT traffic and resends within S.
   RetryAck waiting to be sent) gives up its turn in every class until it moves
   again. An agent's
   oldest owed grant of class c therefore follows at most N - 1 grants of class
-  c to other agents. While the I/O port is owed grants of class c it also
+  c to other agents. The count holds on RSP_OUT, because a CreditGrant is sent
+  ahead of every other message waiting for its agent, so while the agents return
+  their RSP_OUT credits every CreditGrant is sent two cycles after the grant
+  choice and grants are sent in the order they were chosen. A CreditGrant sent
+  in the cycle after an agent's RetryAck was therefore chosen before that
+  RetryAck was sent, possibly before the agent joined, and does not count
+  against it. While the I/O port is owed grants of class c it also
   follows at most N grants to the I/O port, and it is issued within
   B\ :sub:`c` = 2 N G\ :sub:`c` cycles, or, when R\ :sub:`c` is at least 1,
   within 2 ceil(2 N / R\ :sub:`c`) (H + S) cycles if that is less. While the

@@ -138,12 +138,19 @@ module nhn_rsp_out_port
   assign has_credit = (credit_q != '0);
   assign busy_o = (source_ready != '0) || retry_push_i || grant_push_i;
 
+  // A CreditGrant goes ahead of the other messages, so that every grant takes the same time
+  // from the ingress to RSP_OUT and grants reach the agents in the order they were issued. A
+  // grant answers a RetryAck already sent on this port, so grants cannot hold the others for long.
+  logic [NumSources-1:0] source_req;
+
+  assign source_req = source_ready[SrcGrant] ? NumSources'(1 << SrcGrant) : source_ready;
+
   nhn_rr_arb #(
       .Width(NumSources)
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (source_ready),
+      .req_i    (source_req),
       .advance_i(rspo_valid_o),
       .gnt_o    (source_grant),
       .idx_o    (source_idx),
