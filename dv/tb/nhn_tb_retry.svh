@@ -204,8 +204,8 @@ class nhn_tb_retry_stats;
 
     // Round robin over the agents owed a grant of the class. Grants of one cycle do not
     // count against each other, and the count is judged at the end of the cycle.
-    // A CreditGrant takes a cycle longer than a RetryAck from its issue to RSP_OUT, so a grant
-    // that leaves in the cycle after an agent's RetryAck was issued before that agent joined.
+    // A CreditGrant leaves two cycles after its choice, so one that leaves in the cycle after an
+    // agent's RetryAck was chosen before that agent was owed and does not count against it.
     foreach (others_since[b]) begin
       if (b == a || owed_since[b][c].size() == 0 || granted_now[b][c]) continue;
       if (cycle <= owed_from[b][c] + 1) continue;
