@@ -11,7 +11,7 @@ Performance
 -----------
 
 ``make test`` prints each figure below as a ``TARGET`` or ``RESULT`` line. The figures
-of this section were measured on commit 9feea57 with the fixed-latency memory model
+of this section were measured on commit 94a32d1 with the fixed-latency memory model
 (first R beat 120 cycles after AR, no backpressure). A streaming figure is the number of
 lines per cycle over a 3,000-cycle window, with every agent in class 0 (c1) or the
 agents spread over four classes (c4), on sequential (seq) or random (rand) addresses.
@@ -24,7 +24,7 @@ to a line outside it, after 1,500 cycles of warm-up.
    :header-rows: 1
    :widths: 46 14 14 26
 
-   * - Figure (``make test``, 9feea57)
+   * - Figure (``make test``, 94a32d1)
      - Large
      - Small
      - Requirement
@@ -55,45 +55,51 @@ to a line outside it, after 1,500 cycles of warm-up.
      - 0.45 / 0.11
    * - Streaming ReadShared, SF full, seq c4
      - 0.458
-     - 0.110
+     - 0.111
      - 0.45 / 0.11
    * - Streaming ReadShared, SF full, rand c1
      - 0.457
      - 0.112
      - 0.45 / 0.11
    * - Streaming ReadShared, SF full, rand c4
-     - 0.457
+     - 0.456
      - 0.114
      - 0.45 / 0.11
    * - Streaming ReadShared, window, seq c1
-     - 0.454
+     - 0.455
      - 0.111
      - 0.45 / 0.11
-   * - Streaming ReadShared, window, rand c4
-     - 0.437 (missed)
+   * - Streaming ReadShared, window, rand c4, seeds 1 to 4
+     - 0.450, 0.449 (missed), 0.450, 0.451
      - 0.111
      - 0.45 / 0.11
-   * - Streaming ReadShared, window, rand c4, Evicts spread over the banks (commit 66bfd61)
+   * - Streaming ReadShared, window, rand c4, Evicts spread over the banks
      - 0.453
      - 0.111
      - 0.45 / 0.11
-   * - Write-back streaming
+   * - Write-back streaming (commit 9feea57)
      - 0.349, 63 writes in flight
      - 0.119, 16 in flight
      - none
 
-The large build's window variant on random sets with four classes misses the
-requirement. The test places each agent's lines outside the window in sets
+The large build's window variant on random sets with four classes has no margin, and
+on seed 2 it misses the requirement (the seeds other than 1 were run by hand on the
+bench of ``make test``). The test places each agent's lines outside the window in sets
 128 + agent + 16k, so the Evicts of an agent all fall on the SF bank of its own class
-number, and because granted requests are served highest class first, bank 3 carries
-about 0.54 reads and 0.54 writes per cycle on its one port. P0 then waits for that
-bank's write buffer in about 550 of the 3,000 cycles. A write buffer of three sets in
-every bank raised the figure to 0.440 and was not kept. The in-order window variant
-keeps 60.3 of the 64 trackers busy, 2.28 of them evicting, at 0.908 pipeline passes per
-cycle, and the four-class one 58.2 trackers at 0.840 passes per cycle.
-The same stream with each agent's lines outside the window turned through every bank
-(``tput_window_spread_rand_c4``) gives 0.453, so the miss comes from the Evicts of the
-class served first all falling on one bank.
+number. Classes are served highest first, so class 3 takes about 1,120 of the 1,350
+fills, and bank 3 carries about 0.49 reads and 0.49 writes per cycle on its one port,
+which is busy in 97% of cycles. The ingress passes over requests to a bank whose write
+buffer holds P0, which raised the figure from 0.437 (commit 66bfd61) to 0.449 to 0.451.
+The stream keeps 60.0 of the 64 trackers busy, 2.29 of them evicting, at 0.881
+pipeline passes per cycle, and the in-order window variant keeps 60.4 at 0.912.
+
+Three experiments on copies, none kept, bound what a change could give. A bank whose
+writes never compete with its reads gave 0.453 on every seed, because the trackers,
+each held about 129 cycles with 4 kept for evictions, then limit the stream to about
+0.465 less the trackers that are free while they are handed on. Classes always served
+in turn gave 0.454 to 0.455, and an eviction reserve of 3 gave 0.451 to 0.454. The
+same stream with each agent's lines outside the window turned through every bank
+(``tput_window_spread_rand_c4``) gives 0.453.
 
 With the SF full, the small build's ``tput_full_*`` tests keep 14.8 to 15.0 of its 16
 trackers busy, 0.39 to 0.56 of them evicting, at 0.160 to 0.199 pipeline

@@ -138,23 +138,23 @@ in ccache, and their cost are given in doc/results.rst (Continuous integration).
 ## Measured results
 
 The figures below are printed by `make test` as `TARGET` and `RESULT` lines and were
-measured on commit 9feea57 with the fixed-latency memory model (first R beat 120 cycles
+measured on commit 94a32d1 with the fixed-latency memory model (first R beat 120 cycles
 after AR, no backpressure). A streaming figure is the number of lines per cycle over a
 3,000-cycle window, from empty caches or with the caches and SF full, so that every miss
 back-invalidates and every fill sends an Evict. The window variants keep 16 misses per
 agent in flight to a window of 128 full sets. doc/results.rst (Performance) gives every
 variant, the write-back streaming figures and the I/O port rates.
 
-| figure (`make test`, 9feea57) | large | small | requirement |
+| figure (`make test`, 94a32d1) | large | small | requirement |
 |---|---|---|---|
 | SF storage, bits per tracked line (configuration) | 39.00 | 39.00 | at most 40 |
 | latency, acceptance to AR for a filter miss | 6 cycles | 6 cycles | at most 6 |
 | latency, acceptance to SNP for a filter hit | 6 cycles | 6 cycles | at most 6 |
 | streaming ReadShared, empty caches (all four variants) | 0.458 | 0.113 | at least 0.45 / 0.11 |
-| streaming ReadShared, SF full (lowest of four variants) | 0.457 | 0.110 | at least 0.45 / 0.11 |
-| streaming ReadShared, window, in order, one class | 0.454 | 0.111 | at least 0.45 / 0.11 |
-| streaming ReadShared, window, random sets, four classes | 0.437, missed | 0.111 | at least 0.45 / 0.11 |
-| streaming ReadShared, window, random sets, four classes, Evicts over every bank (66bfd61) | 0.453 | 0.111 | at least 0.45 / 0.11 |
+| streaming ReadShared, SF full (lowest of four variants) | 0.456 | 0.111 | at least 0.45 / 0.11 |
+| streaming ReadShared, window, in order, one class | 0.455 | 0.111 | at least 0.45 / 0.11 |
+| streaming ReadShared, window, random sets, four classes (seeds 1 to 4) | 0.450, 0.449, 0.450, 0.451; seed 2 misses | 0.111 | at least 0.45 / 0.11 |
+| streaming ReadShared, window, random sets, four classes, Evicts over every bank | 0.453 | 0.111 | at least 0.45 / 0.11 |
 
 The other checks of a release have these results.
 
@@ -215,12 +215,14 @@ items, one line each, with the figures.
   burst holds the line operations of every later burst in its direction, so the random
   I/O tests check only that a burst completes at least every 40,000 cycles. A loss of
   I/O bandwidth under agent load would not fail them.
-- The large build's `tput_window_rand_c4` gives 0.437 lines per cycle against 0.45.
-  The test sends each agent's Evicts to sets 128 + agent + 16k, so an agent's Evicts
-  fall on the SF bank numbered by its class, and with the highest class served first
-  bank 3 carries about 1.08 port operations per cycle on its one port. The in-order
-  window variant gives 0.454. A write buffer of three sets per bank gave 0.440 and was
-  not kept (doc/results.rst, Performance).
+- The large build's `tput_window_rand_c4` gives 0.450, 0.449, 0.450 and 0.451 lines
+  per cycle on seeds 1 to 4 against 0.45, so seed 2 misses and no seed has margin. Each
+  agent's Evicts fall on the SF bank numbered by its class, and with the highest class
+  served first class 3 takes about 83% of the fills, so bank 3's one port is busy in
+  about 97% of cycles. The ingress already passes over requests to a busy bank. A bank
+  whose writes never compete with its reads, simulated as an experiment, gave 0.453,
+  and classes always served in turn gave 0.455, so the bank and the 64 trackers, each
+  held about 129 cycles, limit the figure together (doc/results.rst, Performance).
 - The miss and hit latency is 6 cycles, the specification's limit, and the small
   build's SF-full streaming figures are 0.110 to 0.114 against 0.11, so neither has
   margin for another cycle on the miss path.
@@ -251,11 +253,6 @@ items, one line each, with the figures.
 - At the fast corner (BC), OpenSTA reports that the timing arcs of the XOR and XNOR
   cells of the platform's FF library are not found in the SS library cells (STA-1111),
   so the fast-corner delays of those cells are in doubt.
-- A CreditGrant can wait behind other RSP_OUT messages in its agent's port while a grant
-  of the same class issued later to another agent leaves at once, so counted at the ports
-  an agent can follow N grants of its class to other agents. The specification does not
-  say whether the grant bound counts grants as issued or as sent. The retry monitor
-  caught it once, in `random_io_slow_snoop` on a `make regress` seed of the small build.
 - `.ci/run` took about 16 minutes with four jobs on an otherwise idle machine and about
   66 minutes of CPU time, so on two cores it would take at least 33 minutes, more than
   the half-hour aim. No run on two cores was measured.
