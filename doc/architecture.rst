@@ -240,16 +240,15 @@ sustains one pass per cycle. The small build's single bank sustains one pass
 every two cycles under a continuous write load.
 
 The stall flag of each bank is formed from the pipeline registers and also goes
-to the ingress (``sf_bank_busy_o``). The offer choice leaves out every slot
-whose bank is stalled, and an offer whose bank is stalled ranks below any choice,
-so that a request to another bank replaces it whatever its class. Without this, a
+to the ingress (``sf_bank_busy_o``), which orders requests around it as the
+interface specification describes. Without this, a
 stream whose Evicts all fall in one bank kept a request for that bank in the
 offer register, and P0 idled with the other banks while the bank drained.
 Leaving the stalled banks out of every choice, rather than only while the offer
 waits, also keeps a request that would be refused in the next cycle out of the
 offer register. The bank of each slot is two address bits of its register, and
-the mask joins the idle term of the slot, ahead of the admission compare. The
-small build has one bank and no mask, so its order is unchanged.
+the mask joins the idle term of the slot, ahead of the admission compare. An
+offer whose bank is stalled ranks below any choice.
 
 Eviction
 ~~~~~~~~
@@ -349,11 +348,9 @@ which the specification allows.
 
 Because a class with the turn is granted whatever grants the other classes hold,
 the grants held could outnumber the trackers. ``nhn_ingress_grant`` therefore
-registers a room flag, set while the grants held are at most
-``NumTrackers`` - 2, and issues no agent or I/O grant while it is clear. The
-flag lags the count by a cycle and at most one grant is issued per cycle, so the
-grants held reach at most ``NumTrackers``, which ``a_grant_reserve_held`` checks
-together with ``a_grant_held_step`` (the count grows by at most one per cycle).
+registers a room flag from the count of grants held and issues no agent or I/O
+grant while it is clear. ``a_grant_reserve_held`` checks the bound, together
+with ``a_grant_held_step`` (the count grows by at most one per cycle).
 The flag gates the agent and I/O grant requests of each class ahead of the
 margin compare, because the path from ``req_flit_i`` to the grant counts is the
 longest of the large build. A short class that takes part in the turn only for
@@ -397,7 +394,10 @@ register, so neither P0 ready nor the choice reaches the masks. In that cycle
 the offered slot is already out of the choice, and the order differs from a
 plain round robin only when a slot of the class becomes ready in that cycle
 between the class's previous offer and this one, which then goes ahead of the
-slots above the offer.
+slots above the offer. The mask moves when the offer loads rather than when it
+enters P0, because an offer that P0 refuses is replaced by the next choice of
+the same rank, and with the mask held two such offers could take turns while a
+third request of their class waited.
 
 A CreditGrant sent in a cycle changes which admission rule a waiting request of
 each class meets in that cycle, and the grant is decided late, after the grant

@@ -350,3 +350,29 @@ changed.
        ``random_io_reserve`` in the small build (in the large build they do not
        reach their case, a known issue), and the ``a_grant_turn_*`` checks in
        every test
+   * - U7
+     - Class 0 holds 12 of the small build's 16 trackers and 8 unused grants while
+       classes 1, 2 and 3 are short. In turn, each is granted against the free
+       trackers whatever grants the others hold, so the grants held reach 17 and
+       the granted requests outnumber the trackers (``turn_grants_held`` on the
+       earlier RTL, where ``a_grant_reserve_held`` fired).
+     - major
+     - A grant is issued only while at most ``NumTrackers`` - 2 grants were held
+       at the start of the cycle before, and a class owed only grants takes no
+       part in the turn while there is no room for one, so the granted requests
+       that make the room are not held behind it.
+     - ``turn_grants_held`` in both builds, ``a_grant_reserve_held``,
+       ``a_grant_held_step`` and ``a_grant_without_room`` in every test
+   * - U8
+     - Every Evict of a class falls on one SF bank, and the class served first
+       sends most of them. That bank's write buffer stays full, the request
+       offered to P0 waits for it, and P0 idles while the other banks could take
+       passes (``tput_window_rand_c4`` at 0.437 lines per cycle in the large
+       build on the earlier RTL).
+     - minor
+     - The offer choice passes over requests to a bank that holds the pipeline,
+       and an offer that waits for such a bank gives way to a request to another
+       bank.
+     - ``tput_window_rand_c4`` and ``tput_window_spread_rand_c4`` in the large
+       build (the first still a known issue), and the P0 check of the
+       ``sf_pipe`` unit bench

@@ -852,14 +852,7 @@ by that tracker.
 Retry and credit grants
 -----------------------
 
-Classes are chosen highest first, round robin inside a class. The exception is
-an SF bank whose posted writes hold the pipeline. Requests to such a bank are
-passed over for as long as it is busy, and a request already offered to the
-pipeline that waits for it gives way to the first request to another bank in the
-same order, whatever the class of either. A request passed over is chosen in the
-usual order again once its bank can take a read, which it can after a cycle
-without a read of that bank, and its class keeps aging meanwhile. The small and
-formal builds have one bank, so there the order has no exception.
+Classes are chosen highest first, round robin inside a class.
 
 A request refused for lack of a tracker receives RetryAck with its ``txn_id``
 and class, and the home owes that agent a grant for that class. At most one
@@ -876,9 +869,10 @@ RetryAck is sent on RSP_OUT, so an agent never receives a CreditGrant of a class
 before the RetryAck of that class that it answers.
 
 A grant holds a tracker from its issue until the granted request takes one, and
-the granted request waits in its slot if that tracker has not freed yet. No grant
-is issued in a cycle that follows one with ``NumTrackers`` - 1 or more grants
-held, so the grants held never outnumber the trackers. An Evict that cannot
+the granted request waits in its slot if that tracker has not freed yet. A grant is
+issued only while the grants held at the start of the cycle before numbered at
+most ``NumTrackers`` - 2. At most one grant is issued per cycle, so the grants
+held never outnumber the trackers. An Evict that cannot
 complete without a tracker is held to the same admission rule as any other
 request, so it takes a tracker only if the free trackers left after it cover the
 eviction reserve less the live evictions. Otherwise it receives
@@ -903,11 +897,21 @@ it cover the eviction reserve less the live evictions and that shortfall, as
 for a new request. A class below its reservation therefore takes the first
 freed tracker even when I/O requests of other classes hold grants.
 
+The order of requests has one exception, an SF bank whose posted writes hold
+the pipeline. Requests to such a bank are passed over for as long as it holds
+the pipeline, and a request already offered that waits for it gives way to the
+first request to another bank in the usual order, whatever the class of either.
+A request passed over is chosen in the usual order again once its bank no
+longer holds the pipeline, and its class keeps aging meanwhile. When that is depends on the passes already in the pipeline,
+so the order of requests to a busy bank against requests to other banks is free.
+The small and formal builds have one bank, so there the order has no exception.
+
 Reservations and aging
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A class holds the trackers of its running requests and the grants issued to its
-agents and not yet used. It has demand while a request of that class waits in the
+agents and not yet used. A grant used by a flit that is dropped with an error is
+held until the end of the cycle after the flit. It has demand while a request of that class waits in the
 request slots or for its RetryAck, or a grant of that class is owed. ``CLASS_RESERVE`` binds only under
 demand. A class without demand reserves nothing, and a class that is busy alone
 can hold every tracker outside the eviction reserve. While a class with demand
@@ -1044,10 +1048,10 @@ RSP_OUT and DAT_OUT traffic and resends within S.
   again. An agent's
   oldest owed grant of class c therefore follows at most N - 1 grants of class
   c to other agents. The count holds on RSP_OUT, because a CreditGrant is sent
-  ahead of every other message waiting for its agent, so while the agents return
-  their RSP_OUT credits every CreditGrant is sent two cycles after the grant
-  choice and grants are sent in the order they were chosen. A CreditGrant sent
-  in the cycle after an agent's RetryAck was therefore chosen before that
+  ahead of every other message waiting for its agent, so every CreditGrant whose
+  agent's port holds an RSP_OUT credit is sent two cycles after the grant
+  choice, in the order the grants were chosen. A CreditGrant sent in the cycle of
+  an agent's RetryAck or the cycle after was therefore chosen before that
   RetryAck was sent, possibly before the agent joined, and does not count
   against it. While the I/O port is owed grants of class c it also
   follows at most N grants to the I/O port, and it is issued within

@@ -1498,6 +1498,7 @@ which is judged when the test ends.
    * - Round robin
      - An agent owed a grant of a class sees N CreditGrants of that class go to other
        agents during one wait. Grants of one cycle do not count against each other,
+       nor do grants sent in the cycle of the agent's RetryAck or the cycle after,
        and a wait in which the agent stalled its RSP_OUT traffic is not held to it.
    * - Class reservation
      - A CreditGrant of one class is sent while another class that owes a grant holds

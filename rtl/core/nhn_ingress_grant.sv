@@ -244,9 +244,7 @@ module nhn_ingress_grant
   // class 0 less its own shortfall, taken from registers, which keeps another sum of the
   // shortfalls off the margin cycle. A short class takes part only while it can use a tracker
   // at once, so that a class whose agent holds back its RetryAck or CreditGrant does not keep
-  // the turn. A class owed grants cannot use one while there is no room for a grant, and if it
-  // kept the turn then, the granted requests of the other classes, which make the room, would
-  // wait for it.
+  // the turn, nor does a class owed only grants while there is no room for a grant.
   logic   [NumClasses-1:0] short_class;
   logic   [NumClasses-1:0] short_ready;
   logic   [NumClasses-1:0] short_q;

@@ -234,10 +234,8 @@ module nhn_ingress_slots
     end
   end
 
-  // A hot SF bank would otherwise hold the offer, and P0 with it, for as long as its write buffer
-  // stays full. So the choice passes over the slots of every busy bank, and an offer waiting on a
-  // busy bank is replaced whatever its rank. A slot passed over is chosen again once its bank
-  // drains, which takes a cycle without a read of that bank.
+  // A busy SF bank would hold the offer, and P0 with it, until its write buffer drains, so the
+  // choice passes over its slots and an offer waiting on it is replaced whatever its rank.
   logic       offer_bank_busy;
   slot_mask_t slot_bank_skip;
 
@@ -367,8 +365,8 @@ module nhn_ingress_slots
 
   // Round robin inside each class, from above the last offer and then from the bottom. The
   // grant comes from prefix ORs of the candidates, which keep a carry chain off the choice.
-  // The class masks follow the offer register a cycle after it loads, so that P0 ready and the
-  // choice stay off them. In that cycle the new offer is already out of the choice.
+  // The class masks follow the offer register a cycle after it loads, which keeps P0 ready and
+  // the choice off them, and the new offer is already out of the choice in that cycle.
   slot_mask_t [NumClasses-1:0]                 class_mask_q;
   logic                                        offer_loaded_q;
   slot_mask_t [           1:0][NumClasses-1:0] class_gnt;

@@ -81,9 +81,8 @@ module nhn_req_pipe
   localparam int unsigned Stages = 4;
   localparam int unsigned WbufDepth = 2;
 
-  // The claims reach at most Stages + 1, and up to two trackers taken in this cycle come off the
-  // counts after the adder trees, so the trees saturate just above Stages + 3, which keeps
-  // them four bits wide on the P0 ready path.
+  // The claims reach at most Stages + 1 and two trackers come off the counts after the adder
+  // trees, so four-bit trees that saturate at 15 are wide enough.
   localparam int unsigned SpareW = $clog2(Stages + 5);
 
   typedef logic [SpareW-1:0] spare_t;
@@ -280,11 +279,9 @@ module nhn_req_pipe
       end
     end
   end
-  // Tracker counts for P0 ready. The trees count the entries' own busy flags, which are
-  // registers, and the trackers written at P1 and taken at P3 for P4 are taken off after them,
-  // so the decode of the P4 take stays off the trees. Both trackers are idle in the entries and
-  // never the same. An eviction tracker taken at P4 is counted as live at once, because the
-  // eviction mask of the trackers shows it only from the next cycle.
+  // The trees count the entries' own busy flags, and the trackers written at P1 and taken for
+  // P4 come off after them, so the P4 take decode stays off the trees. An eviction tracker
+  // taken at P4 counts as live at once, because the trackers show it only from the next cycle.
   logic   p4_take_now;
   logic   p4_take_spare;
   spare_t idle_count;

@@ -775,7 +775,7 @@ module nhn_top
       .walk_ready_i     (walk_ready)
   );
 
-  // no completion in E or M leaves while a snoop of its transaction is still in the home
+  // no completion in E or M leaves while the snoop unit holds a snoop of its transaction
   for (genvar agent_idx = 0; agent_idx < NumAgents; agent_idx++) begin : g_order_check
     `NHN_ASSERT_NEVER(a_top_exclusive_data_before_snoop,
                       dato_valid_o[agent_idx] &&

@@ -598,7 +598,7 @@ module nhn_sf_pipe_tb;
       dbuf_counter++;
     end
 
-    // the ingress passes over a busy bank, so P0 must refuse one
+    // a bank shown busy to the ingress must also refuse P0
     if (new_valid && sf_bank_busy[set_bank(line_set(addr_line(new_req.addr)))]) begin
       cov_bank_busy++;
       if (new_ready) error("a request entered P0 for a bank shown busy");
