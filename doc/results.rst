@@ -11,7 +11,7 @@ Performance
 -----------
 
 ``make test`` prints each figure below as a ``TARGET`` or ``RESULT`` line. The figures
-of this section were measured on commit 94a32d1 with the fixed-latency memory model
+of this section were measured on commit 1758cfb with the fixed-latency memory model
 (first R beat 120 cycles after AR, no backpressure). A streaming figure is the number of
 lines per cycle over a 3,000-cycle window, with every agent in class 0 (c1) or the
 agents spread over four classes (c4), on sequential (seq) or random (rand) addresses.
@@ -24,7 +24,7 @@ to a line outside it, after 1,500 cycles of warm-up.
    :header-rows: 1
    :widths: 46 14 14 26
 
-   * - Figure (``make test``, 94a32d1)
+   * - Figure (``make test``, 1758cfb)
      - Large
      - Small
      - Requirement
@@ -535,8 +535,8 @@ endpoints) and a stage valid register of nhn_req_pipe through nhn_trackers into 
 class masks of nhn_ingress_slots (-274.1 ps, 53 cells, 312 endpoints). It took about
 32 minutes on an otherwise idle machine.
 
-Commit 152cbf4 carries the shipped logic, with the snoop issue rule in nhn_snoop,
-nhn_trackers and nhn_req_pipe. Both builds fail setup with the allowance there.
+Commit 152cbf4 added the snoop issue rule in nhn_snoop, nhn_trackers and
+nhn_req_pipe. Both builds failed setup with the allowance there.
 
 .. list-table::
    :header-rows: 1
@@ -588,6 +588,54 @@ cells on 604f03d and to 6,274 on 9350d0d, while nhn_ingress_grant mapped to
 6,342 cells on both. The path has no margin against such a change. The large build took about 38 minutes and the small build about 9 minutes at
 a load average of 4 to 8.
 
+Commit 1758cfb carries the shipped logic. Its deferred snoops leave nhn_trackers from
+a registered issue stage, the P0 tracker counts of nhn_req_pipe add up the entries'
+own busy flags, the round-robin masks of nhn_ingress_slots follow the offer register a
+cycle late, and the grant that a refused flit gives back leaves the reservation counts
+a cycle late. The small build meets setup with the allowance again, and the large
+build's worst register-to-register slack is 70.6 ps better than on 2c827c8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure (``make synth``, 1758cfb, 350 ps allowance)
+     - Large
+     - Small
+   * - Standard cells
+     - 657,627
+     - 206,176
+   * - Standard-cell area
+     - 82,848.1 um^2
+     - 27,129.2 um^2
+   * - SF bits per tracked line (netlist macros)
+     - 39.00
+     - 39.00
+   * - Buffers added on high-fanout nets
+     - 55,096
+     - 17,439
+   * - Worst setup slack
+     - -217.6 ps
+     - +74.8 ps
+   * - Worst register-to-register slack
+     - -217.6 ps
+     - +74.8 ps
+   * - Failing endpoints, total negative slack
+     - 576, -36,836.5 ps
+     - 0, 0 ps
+
+In the large build the worst paths run from the request valid register of
+nhn_ingress_slots through the grant choice into the offer registers (-217.6 ps, 52
+cells, 86 endpoints), from the RetryAck choice into the registered margins of
+nhn_ingress_grant (-213.9 ps, 318 endpoints), from the RSP_IN buffer counts into the
+tracker class counts (-117.2 ps), from ``m_axi_bid_i`` into the AR ID of nhn_mem_port
+(-73.3 ps) and from a stage valid register of nhn_req_pipe to ``dato_valid_o``
+(-69.4 ps). The path from ``req_flit_i`` into the grant counts, the snoop path into
+nhn_snoop and the path from the P4 stage into the class masks no longer fail. The
+small build's worst path (+74.8 ps, 44 cells) runs from the request valid register of
+nhn_ingress_slots through the grant choice into the offer registers. The large build
+took about 45 minutes and the small build about 12 minutes, while layouts and CI ran.
+
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -614,7 +662,7 @@ with OpenROAD's ``find_timing_paths -from [all_registers] -to [all_registers]``.
      - +642.5 ps
      - 0
    * - nhn_ingress
-     - 0bd2143 (shipped)
+     - 0bd2143 (offer chosen beside the grant)
      - 37,860
      - 5,070 um^2
      - +162.1 ps
@@ -626,7 +674,7 @@ with OpenROAD's ``find_timing_paths -from [all_registers] -to [all_registers]``.
      - -7.0 ps
      - 7
 
-The shipped ingress alone still fails against the port budgets, by -238.8 ps at 255
+The ingress of 0bd2143 alone fails against the port budgets, by -238.8 ps at 255
 request registers of nhn_ingress_slots reached from its ``trk_late_take_i`` input,
 because the budget gives that input 667 ps. In the full build that input is driven by
 nhn_trackers, and every path meets timing (above).
@@ -863,8 +911,12 @@ Every unit was laid out again with the port budgets above (``make pnr
 PNR_UNITS=<unit>``), and the table gives the commit of each run. Every unit passes. The
 sources of each unit are those that ship, with one difference of no effect: after
 commit d5ad484 the package gained a source code that marks an eviction tracker, and the
-source field keeps its width in the pnr build. nhn_snoop, nhn_trackers and
-nhn_req_pipe were laid out on commit 152cbf4, after the snoop issue rule changed them.
+source field keeps its width in the pnr build. nhn_rsp_out, nhn_snoop,
+nhn_trackers, nhn_ingress and nhn_req_pipe were laid out on commit 1758cfb, after the
+deferred snoop issue stage, the busy-bank offer rule, the grant room flag, the P0
+tracker counts and the CreditGrant priority changed them. For those five the memory
+figure is the peak the flow prints for its routing step, and for the others that of
+the detailed router.
 nhn_data_path was laid out on commit 4af8d8b, before the hold margin below was set, and
 meets hold at both corners without it.
 
@@ -891,55 +943,55 @@ nhn_req_pipe).
    * - Commit
      - ea1d2d5
      - d5ad484
+     - 1758cfb
+     - 1758cfb
      - d5ad484
-     - 152cbf4
-     - d5ad484
-     - 152cbf4
-     - 180ce6c
-     - 152cbf4
+     - 1758cfb
+     - 1758cfb
+     - 1758cfb
      - d5ad484
      - 4af8d8b
    * - Standard cells
      - 2,468
      - 696
-     - 1,987
-     - 2,764
+     - 2,035
+     - 2,748
      - 8,399
-     - 7,253
-     - 9,011
-     - 6,900
+     - 7,559
+     - 8,944
+     - 6,814
      - 34,807
      - 33,118
    * - Standard-cell area
      - 316.3 um^2
      - 96.9 um^2
-     - 289.6 um^2
-     - 359.5 um^2
+     - 291.4 um^2
+     - 358.7 um^2
      - 1,073.6 um^2
-     - 878.9 um^2
-     - 1,209.2 um^2
-     - 894.6 um^2
+     - 926.4 um^2
+     - 1,200.1 um^2
+     - 883.8 um^2
      - 4,515.9 um^2
      - 4,785.1 um^2
    * - Core area
      - 917.7 um^2
      - 310.8 um^2
-     - 917.7 um^2
-     - 1,086.8 um^2
+     - 921.0 um^2
+     - 1,076.1 um^2
      - 6,021.4 um^2
-     - 2,774.9 um^2
-     - 3,730.0 um^2
+     - 2,918.9 um^2
+     - 3,726.7 um^2
      - 17,759.1 um^2
      - 13,366.6 um^2
      - 15,905.5 um^2
    * - Die area
      - 1,049.6 um^2
      - 391.5 um^2
-     - 1,049.8 um^2
-     - 1,229.3 um^2
+     - 1,056.4 um^2
+     - 1,223.5 um^2
      - 6,362.1 um^2
-     - 2,999.2 um^2
-     - 3,992.6 um^2
+     - 3,145.6 um^2
+     - 3,982.7 um^2
      - 18,384.8 um^2
      - 13,861.5 um^2
      - 16,430.1 um^2
@@ -947,22 +999,22 @@ nhn_req_pipe).
      - 34.5%
      - 31.2%
      - 31.6%
-     - 33.1%
+     - 33.3%
      - 17.8%
      - 31.7%
-     - 32.4%
-     - 43.2%
+     - 32.2%
+     - 43.1%
      - 33.8%
      - 30.1%
    * - Nets routed, unrouted
      - 3,134, 0
      - 818, 0
-     - 2,127, 0
-     - 3,129, 0
+     - 2,172, 0
+     - 3,113, 0
      - 9,389, 0
-     - 8,157, 0
-     - 9,886, 0
-     - 7,705, 0
+     - 8,518, 0
+     - 9,820, 0
+     - 7,624, 0
      - 35,775, 0
      - 33,882, 0
    * - Router DRC violations
@@ -979,56 +1031,56 @@ nhn_req_pipe).
    * - Worst setup slack, WC
      - 649.1 ps
      - 960.0 ps
-     - 682.2 ps
-     - 507.3 ps
+     - 656.2 ps
+     - 473.9 ps
      - 543.4 ps
-     - 245.9 ps
-     - 59.0 ps
-     - 166.8 ps
+     - 263.8 ps
+     - 35.6 ps
+     - 161.7 ps
      - 644.1 ps
      - 277.1 ps
    * - Worst hold slack, WC
      - 24.6 ps
      - 30.6 ps
-     - 33.4 ps
-     - 30.6 ps
+     - 32.6 ps
+     - 35.4 ps
      - 41.7 ps
-     - 36.4 ps
-     - 45.2 ps
-     - 46.9 ps
+     - 38.6 ps
+     - 42.3 ps
+     - 52.1 ps
      - 80.7 ps
      - 83.6 ps
    * - Worst setup slack, BC
      - 838.1 ps
      - 1,286.6 ps
-     - 798.5 ps
-     - 721.7 ps
+     - 782.6 ps
+     - 704.1 ps
      - 734.7 ps
-     - 588.9 ps
-     - 511.0 ps
-     - 540.3 ps
+     - 592.9 ps
+     - 489.5 ps
+     - 548.8 ps
      - 1,101.7 ps
      - 499.0 ps
    * - Worst hold slack, BC
      - 12.0 ps
      - 13.6 ps
-     - 36.4 ps
-     - 14.3 ps
+     - 35.3 ps
+     - 10.9 ps
      - 36.3 ps
-     - 16.3 ps
-     - 31.2 ps
-     - 13.8 ps
+     - 15.8 ps
+     - 30.1 ps
+     - 19.9 ps
      - 36.3 ps
      - 37.3 ps
    * - Flow time, router peak memory
      - 6 min, 1.8 GB
      - 6 min, 1.3 GB
-     - 10 min, 1.8 GB
-     - 8 min, 1.8 GB
+     - 9 min, 1.7 GB
+     - 13 min, 2.6 GB
      - 20 min, 4.5 GB
-     - 22 min, 3.6 GB
-     - 26 min, 3.8 GB
-     - 23 min, 8.1 GB
+     - 28 min, 3.3 GB
+     - 27 min, 3.6 GB
+     - 28 min, 6.2 GB
      - 118 min, 11.3 GB
      - 85 min, 12.8 GB
 
@@ -1065,8 +1117,8 @@ The unit is therefore repaired to zero slack before routing, and after detailed 
 negative, repairs hold with 5 ps to spare, places the new buffers and routes the changed
 nets again, at most three times. On commit c61b246, with one repair and the RTL before
 the snoop issue rule, this took the endpoint from -1.9 ps to a pass with 10 buffers (worst
-BC hold +0.2 ps). On commit 152cbf4, the run in the table, detailed routing left a worst
-BC hold slack of +13.8 ps, so the step made no repair.
+BC hold +0.2 ps). On commit 1758cfb, the run in the table, detailed routing left a worst
+BC hold slack of +19.9 ps, so the step made no repair.
 
 
 Gate-level simulation
@@ -1105,10 +1157,10 @@ and credit output, so the check can fail.
      - Netlist
      - Result
    * - ``make gls`` (``smoke``, seed 1)
-     - commit 152cbf4, 91,122 cells
+     - commit 1758cfb, 91,148 cells
      - pass
    * - ``make gls-x``
-     - commit 152cbf4, 91,122 cells
+     - commit 1758cfb, 91,148 cells
      - pass
    * - ``make gls`` (``smoke``, seed 1) with the platform's flop models
      - commit 913ac3b, 90,064 cells
@@ -1118,39 +1170,40 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` was run with ``env -i PATH=$PATH HOME=$(mktemp -d) CI=true CI_JOBS=4 bash
-.ci/run`` on a fresh clone of commit 66bfd61, with four jobs, while other simulations
-kept the load average at about 4 to 7. The run passed in about 1,513 s, about 25
-minutes, and ``build/`` peaked at about 1,497 MB. The three failing tests are listed
-known issues. No run on two cores was measured.
+.ci/run`` on a fresh clone of commit 1758cfb, with four jobs and at a lower priority,
+while a synthesis, five unit layouts and the gate-level runs shared the machine at a
+load average of about 7 to 12. The run passed in about 1,597 s, about 27 minutes, and
+``build/`` peaked at about 1,776 MB. The two failing tests are listed known issues. No
+run on two cores was measured.
 
 .. list-table::
    :header-rows: 1
    :widths: 60 20 20
 
-   * - Step (``.ci/run``, 66bfd61)
+   * - Step (``.ci/run``, 1758cfb)
      - Wall-clock
      - CPU
    * - ``make lint``
-     - 36 s
-     - 56 s
+     - 82 s
+     - 41 s
    * - ``make elab``
-     - 43 s
-     - 58 s
-   * - ``make test`` (354 tests, 351 pass, the 3 failures known issues)
-     - 706 s
-     - 3,631 s
-   * - ``make coverage`` (100% of 2,661 lines and 2,135 branches, 11 of 11 cover
+     - 96 s
+     - 36 s
+   * - ``make test`` (358 tests, 356 pass, the 2 failures known issues)
+     - 1,032 s
+     - 2,340 s
+   * - ``make coverage`` (100% of 2,669 lines and 2,129 branches, 11 of 11 cover
        points)
-     - 20 s
-     - 20 s
+     - 13 s
+     - 13 s
    * - ``make mutants`` (40 CI rows, all killed)
-     - 302 s
-     - 1,658 s
+     - 177 s
+     - 1,040 s
    * - ``make formal``
-     - 406 s
-     - 500 s
+     - 195 s
+     - 267 s
 
-The run used about 99 minutes of CPU time on a loaded machine. The run before it, on
+The run used about 62 minutes of CPU time on a loaded machine. The run on
 commit f18f463 on an otherwise idle machine, passed in about 966 s with about 66
 minutes of CPU time (test 2,331 s, mutants 1,237 s, formal 291 s), so on two cores it
 would take at least 33 minutes, more than the half-hour aim.

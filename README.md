@@ -138,14 +138,14 @@ in ccache, and their cost are given in doc/results.rst (Continuous integration).
 ## Measured results
 
 The figures below are printed by `make test` as `TARGET` and `RESULT` lines and were
-measured on commit 94a32d1 with the fixed-latency memory model (first R beat 120 cycles
+measured on commit 1758cfb with the fixed-latency memory model (first R beat 120 cycles
 after AR, no backpressure). A streaming figure is the number of lines per cycle over a
 3,000-cycle window, from empty caches or with the caches and SF full, so that every miss
 back-invalidates and every fill sends an Evict. The window variants keep 16 misses per
 agent in flight to a window of 128 full sets. doc/results.rst (Performance) gives every
 variant, the write-back streaming figures and the I/O port rates.
 
-| figure (`make test`, 94a32d1) | large | small | requirement |
+| figure (`make test`, 1758cfb) | large | small | requirement |
 |---|---|---|---|
 | SF storage, bits per tracked line (configuration) | 39.00 | 39.00 | at most 40 |
 | latency, acceptance to AR for a filter miss | 6 cycles | 6 cycles | at most 6 |
@@ -160,15 +160,15 @@ The other checks of a release have these results.
 
 | check | target | commit | result |
 |---|---|---|---|
-| SF bits per tracked line, netlist macros | `make synth` | 152cbf4 | 39.00 in both builds |
+| SF bits per tracked line, netlist macros | `make synth` | 1758cfb | 39.00 in both builds |
 | setup at 450 MHz before placement, no wire allowance | `make synth` | 4884063 | both builds pass, large with +34.0 ps and small with +443.3 ps to spare |
-| setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | 152cbf4 | large fails by -366.7 ps at 9,483 endpoints (-360.2 ps register to register), small fails by -0.9 ps at 2 endpoints |
-| layout of the pnr build, unit by unit, with the port budgets of syn/constraints.sdc | `make pnr` | 4af8d8b, d5ad484, ea1d2d5, 180ce6c, 152cbf4 | 10 of 10 units pass, with no DRC violation and no negative setup or hold slack at WC and BC |
-| netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 152cbf4 | pass |
-| lint of the large, small, formal and pnr builds | `make lint` | 152cbf4 | pass |
-| CI, four jobs | `.ci/run` | 66bfd61 | pass in about 1,513 s while other simulations ran (966 s on an idle machine on f18f463), with 351 of 354 tests (the three failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
+| setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | 1758cfb | large fails by -217.6 ps at 576 endpoints (-217.6 ps register to register), small passes with +74.8 ps |
+| layout of the pnr build, unit by unit, with the port budgets of syn/constraints.sdc | `make pnr` | 4af8d8b, d5ad484, ea1d2d5, 1758cfb | 10 of 10 units pass, with no DRC violation and no negative setup or hold slack at WC and BC |
+| netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 1758cfb | pass |
+| lint of the large, small, formal and pnr builds | `make lint` | 1758cfb | pass |
+| CI, four jobs | `.ci/run` | 1758cfb | pass in about 1,597 s while a synthesis and layouts ran (966 s on an idle machine on f18f463), with 356 of 358 tests (the two failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
 | random tests, 20 seeds | `make regress` | be8ea88 | 640 of 640 runs (the list then had 32 random tests, and now has 36) |
-| bounded proof to 18 cycles and proof harness in Verilator | `make formal` | 152cbf4 | pass |
+| bounded proof to 18 cycles and proof harness in Verilator | `make formal` | 1758cfb | pass |
 | k-induction of one active tracker per line | `make formal-prove` | 753c0aa | fails its induction step on `i_buffer_steps` |
 | k-induction of one active tracker per line on the pipeline and trackers | `make formal-one-active` | e307b74 | pass in 46 s, for trackers that were not refused |
 
@@ -179,11 +179,10 @@ synth` with the wire allowance, `make pnr` passes for every unit on the shipped 
 `make gls` and `make gls-x` pass on its netlist, and the known issues hold no data
 corruption or hang. Every unit is built. These are missing:
 
-- Both builds fail setup in `make synth` with the 350 ps wire allowance on commit
-  152cbf4, the large build by -366.7 ps at 9,483 endpoints and the small build by
-  -0.9 ps at 2 endpoints (doc/results.rst, Wire allowance).
+- The large build fails setup in `make synth` with the 350 ps wire allowance on
+  commit 1758cfb, by -217.6 ps at 576 endpoints (doc/results.rst, Wire allowance).
 - The large build's window streaming variant on random sets with four classes gives
-  0.437 lines per cycle against 0.45.
+  0.449 to 0.451 lines per cycle against 0.45 and misses on one of four seeds.
 
 ## Known issues
 
@@ -191,22 +190,13 @@ Each item names what fails or is missing and why. dv/known_issues.txt lists the 
 items, one line each, with the figures.
 
 - The large build fails setup at 450 MHz in `make synth` with the 350 ps wire
-  allowance, by -366.7 ps at 9,483 endpoints on commit 152cbf4 (-374.7 ps at 10,608 on
-  2c827c8, before the snoop issue rule). The worst paths run from the `req_flit_i`
-  input into the grant counts of nhn_ingress_grant, from a tracker entry's phase
-  register through the snoop arbiter of nhn_trackers into nhn_snoop (-360.2 ps, 72 ps
-  worse than on 2c827c8), and from a stage valid register of nhn_req_pipe through
-  nhn_trackers into nhn_ingress_slots. The allowance is the largest loss of worst slack
-  from floorplan to routed layout among the units, and single paths lost up to 715 ps
+  allowance, by -217.6 ps at 576 endpoints on commit 1758cfb (-366.7 ps on 152cbf4,
+  -374.7 ps on 2c827c8). The worst paths run through the ingress offer and grant choices
+  (-217.6 ps), the RSP_IN buffer counts into the tracker class counts (-117.2 ps),
+  the B channel into the AR ID of nhn_mem_port (-73.3 ps) and the P4 stage into
+  `dato_valid_o` (-69.4 ps). The allowance is the largest loss of worst slack from
+  floorplan to routed layout among the units, and single paths lost up to 715 ps
   (doc/results.rst, Wire allowance). Only the units of the pnr build are laid out.
-- The small build fails the same check by -0.9 ps at two class-mask registers of
-  nhn_ingress_slots on commit 152cbf4, on a path inside nhn_ingress from the grant's
-  taken register. nhn_ingress did not change since commit 604f03d, where the small build
-  passed with +55.9 ps. Its Yosys netlist before mapping is the same in both, apart from
-  the numbers in generated names, which Yosys counts over the whole design and which
-  shift when any other unit changes. Those names order the logic that ABC receives, and
-  ABC mapped the same nhn_ingress_slots to 6,466 cells on 604f03d and 6,274 on 152cbf4.
-  The path therefore has no margin against a change of mapping elsewhere in the design.
 - In the large build `io_reserve_two_classes` and `random_io_reserve` fail because they
   do not reach their case. Under the served-in-turn rule the I/O reads of two reserved
   classes never wait together while an agent holds a granted request. The small build
@@ -223,6 +213,12 @@ items, one line each, with the figures.
   whose writes never compete with its reads, simulated as an experiment, gave 0.453,
   and classes always served in turn gave 0.455, so the bank and the 64 trackers, each
   held about 129 cycles, limit the figure together (doc/results.rst, Performance).
+- In the large build a request to an SF bank that holds the pipeline is passed over,
+  and an offer whose bank turns busy before P0 takes it moves to the back of its
+  class's round robin. The specification leaves that order free and states no bound
+  for it, and no test makes a bank turn busy again and again just after a request to
+  it is offered. Moving the round-robin mask only on entry to P0 broke the admission
+  bound of the proof harness, because two refused offers of one class took turns.
 - The miss and hit latency is 6 cycles, the specification's limit, and the small
   build's SF-full streaming figures are 0.110 to 0.114 against 0.11, so neither has
   margin for another cycle on the miss path.
