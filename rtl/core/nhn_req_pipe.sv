@@ -667,15 +667,13 @@ module nhn_req_pipe
 
 `ifndef SYNTHESIS
   // the counts against the tracker masks they stand for, simulation only
-  trk_mask_t counted_free;
-  int        counted_spare;
+  int counted_spare;
 
-  assign counted_free  = ~trk_busy_i & ~p4_take_mask;
-  assign counted_spare = $countones(counted_free | trk_evict_i
+  assign counted_spare = $countones(free_trk | trk_evict_i
       | (p4_act_q.evict_valid ? p4_take_mask : '0));
 
-  `NHN_ASSERT(a_pipe_free_any, free_any == (counted_free != '0))
-  `NHN_ASSERT(a_pipe_free_many, free_many == ($countones(counted_free) >= 2))
+  `NHN_ASSERT(a_pipe_free_any, free_any == (free_trk != '0))
+  `NHN_ASSERT(a_pipe_free_many, free_many == ($countones(free_trk) >= 2))
   `NHN_ASSERT(a_pipe_spare_count, (counted_spare >= (1 << SpareW) - 3) ?
               (int'(spare_count) >= (1 << SpareW) - 3) : (int'(spare_count) == counted_spare))
 `endif
