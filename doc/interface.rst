@@ -1045,16 +1045,16 @@ RSP_OUT and DAT_OUT traffic and resends within S.
   keeps its turn while its CreditGrant cannot be sent at once. An agent whose
   RSP_OUT traffic has not moved for 32 cycles (no room for a CreditGrant, or a
   RetryAck waiting to be sent) gives up its turn in every class until it moves
-  again. An agent's
-  oldest owed grant of class c therefore follows at most N - 1 grants of class
-  c to other agents. The count holds on RSP_OUT, because a CreditGrant is sent
-  ahead of every other message waiting for its agent, so every CreditGrant whose
-  agent's port holds an RSP_OUT credit is sent two cycles after the grant
-  choice, in the order the grants were chosen. A CreditGrant sent in the cycle of
-  an agent's RetryAck or the cycle after was therefore chosen before that
-  RetryAck was sent, possibly before the agent joined, and does not count
-  against it. While the I/O port is owed grants of class c it also
-  follows at most N grants to the I/O port, and it is issued within
+  again. An agent's oldest owed grant of class c therefore follows at most N - 1
+  grants of class c to other agents. The count holds on RSP_OUT while each agent's
+  port holds an RSP_OUT credit in the cycle its CreditGrant would be sent, because
+  a CreditGrant is sent ahead of every other message waiting for its agent, two
+  cycles after the grant choice and in the order the grants were chosen. A
+  CreditGrant that waits for a credit can arrive after grants chosen later. A
+  CreditGrant sent in the cycle of an agent's RetryAck or the cycle after was
+  therefore chosen before that RetryAck was sent, possibly before the agent
+  joined, and does not count against it. While the I/O port is owed grants of
+  class c it also follows at most N grants to the I/O port, and it is issued within
   B\ :sub:`c` = 2 N G\ :sub:`c` cycles, or, when R\ :sub:`c` is at least 1,
   within 2 ceil(2 N / R\ :sub:`c`) (H + S) cycles if that is less. While the
   I/O port is owed no grant of class c, the factor 2 N becomes N in both.
