@@ -302,6 +302,7 @@ package nhn_tb_test_pkg;
       if (is_ctl_test(name)) return ctl_cycle_limit(name);
       if (is_cover_test(name)) return 250000;
       if (is_turn_grant_test(name)) return 400000;
+      if (is_bank_wait_test(name)) return 60000;
       return 40000;
     endfunction
 
@@ -2576,6 +2577,7 @@ package nhn_tb_test_pkg;
     `include "nhn_tb_snoop_order_tests.svh"
     `include "nhn_tb_stored_snoop_tests.svh"
     `include "nhn_tb_turn_grant_tests.svh"
+    `include "nhn_tb_bank_wait_tests.svh"
 
     // every atomic on an uncached, dirty, shared and clean line, each result read back
     task test_atomic_ops();
@@ -2828,6 +2830,7 @@ package nhn_tb_test_pkg;
           if (!found) run_cover_test(name, found);
           if (!found) run_stored_snoop_test(name, found);
           if (!found) run_turn_grant_test(name, found);
+          if (!found) run_bank_wait_test(name, found);
           if (found) return;
           if (name.len() > 5 && name.substr(0, 4) == "tput_") test_tput(name);
           else if (is_ctl_test(name)) run_ctl_test(name);

@@ -235,20 +235,45 @@ module nhn_ingress_slots
   end
 
   // A busy SF bank would hold the offer, and P0 with it, until its write buffer drains, so the
-  // choice passes over its slots and an offer waiting on it is replaced whatever its rank.
-  logic       offer_bank_busy;
-  slot_mask_t slot_bank_skip;
+  // choice passes over its slots and an offer waiting on it is replaced whatever its rank. A
+  // promoted class waiting on a bank claims it from the next cycle, and the slots of classes
+  // not promoted are passed over for it too, so that it drains.
+  logic                  offer_bank_busy;
+  slot_mask_t            slot_bank_skip;
+  slot_mask_t            slot_held;
+  logic [NumClasses-1:0] class_promoted;
 
   if (SfBanks > 1) begin : g_bank_skip
     logic [NumSlots-1:0][BankW-1:0] slot_bank;
     logic [   BankW-1:0]            offer_bank;
+    logic [ SfBanks-1:0]            bank_claim_q;
+    logic [ SfBanks-1:0]            bank_claim;
 
     assign offer_bank      = set_bank(line_set(addr_line(offer_req_q.addr)));
     assign offer_bank_busy = offer_valid_q && bank_busy_i[offer_bank];
 
     for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
       assign slot_bank[slot]      = set_bank(line_set(addr_line(slot_req_q[slot].addr)));
-      assign slot_bank_skip[slot] = bank_busy_i[slot_bank[slot]];
+      assign slot_bank_skip[slot] = bank_busy_i[slot_bank[slot]]
+          || (bank_claim_q[slot_bank[slot]] && !class_promoted[slot_req_q[slot].qos]);
+    end
+
+    always_comb begin
+      bank_claim = '0;
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        if (slot_valid_q[slot] && !slot_wait_q[slot] && !slot_held[slot] && !slot_bad_q[slot]
+            && slot_bank_skip[slot] && class_promoted[slot_req_q[slot].qos]) begin
+          bank_claim[slot_bank[slot]] = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_claim_q <= '0;
+      end else begin
+        bank_claim_q <= bank_claim;
+      end
     end
   end else begin : g_one_bank
     logic unused_bank_busy;
@@ -264,6 +289,7 @@ module nhn_ingress_slots
   logic       [1:0][NumClasses-1:0] offer_has;
   slot_mask_t                       slot_idle;
   slot_mask_t                       slot_open;
+  slot_mask_t [1:0]                 slot_admit;
   logic                             admit;
   logic                             class_fits;
 
@@ -277,8 +303,6 @@ module nhn_ingress_slots
   // so that the grant choice and the offer choice run side by side.
   // A slot held for the turn is left out of both choices for the cycle. The hold is formed from
   // registers, so it stays off the admission path.
-  slot_mask_t slot_held;
-
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       slot_held[slot] = (slot_needs_trk[slot] || slot_bounce_q[slot])
@@ -287,8 +311,53 @@ module nhn_ingress_slots
                   && granted_hold_i[slot_req_q[slot].qos]));
       slot_idle[slot] = slot_valid_q[slot] && !slot_wait_q[slot] && !slot_offered[slot]
           && !slot_held[slot];
-      slot_open[slot] = slot_idle[slot] && !slot_bank_skip[slot];
     end
+  end
+
+  // A slot enters at most once in a round of each class. The round of a class ends once no
+  // slot of that class that is admitted is left to enter, so a slot passed over for its bank
+  // holds every other slot of its class to one entry. The end is also found without the
+  // admission, from registers, for the choice. The registered clear follows a cycle later.
+  slot_mask_t [NumClasses-1:0] round_done_q;
+  slot_mask_t [NumClasses-1:0] round_done_d;
+  slot_mask_t                  round_ready;
+  logic       [NumClasses-1:0] round_idle;
+  logic       [NumClasses-1:0] round_end;
+
+  always_comb begin
+    round_idle = '1;
+    round_end  = '1;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (slot_valid_q[slot] && !slot_wait_q[slot] && !slot_held[slot] && !slot_bad_q[slot]
+          && !round_done_q[slot_req_q[slot].qos][slot]) begin
+        round_idle[slot_req_q[slot].qos] = 1'b0;
+        if (slot_admit[0][slot] || slot_admit[1][slot]) begin
+          round_end[slot_req_q[slot].qos] = 1'b0;
+        end
+      end
+    end
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      round_ready[slot] = !round_done_q[slot_req_q[slot].qos][slot]
+          || round_idle[slot_req_q[slot].qos];
+    end
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      round_done_d[cls] = round_end[cls] ? '0 : round_done_q[cls];
+    end
+    if (offer_fire) begin
+      round_done_d[offer_req_q.qos][offer_slot_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_done_q <= '0;
+    end else begin
+      round_done_q <= round_done_d;
+    end
+  end
+
+  always_comb begin
+    slot_open = slot_idle & ~slot_bank_skip & round_ready;
     for (int unsigned sent = 0; sent < 2; sent++) begin
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
         class_fits = (sent != 0) ? class_ok_after_grant_i[slot_req_q[slot].qos] :
@@ -304,7 +373,8 @@ module nhn_ingress_slots
         end else begin
           admit = class_fits;
         end
-        candidate[sent][slot] = slot_open[slot] && admit;
+        slot_admit[sent][slot] = admit;
+        candidate[sent][slot]  = slot_open[slot] && admit;
       end
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
         for (int unsigned slot = 0; slot < NumSlots; slot++) begin
@@ -333,7 +403,6 @@ module nhn_ingress_slots
   logic   [NumClasses-1:0][AgeW-1:0] age_q;
   logic   [NumClasses-1:0][AgeW-1:0] grant_age_q;
   logic   [NumClasses-1:0]           waiting;
-  logic   [NumClasses-1:0]           class_promoted;
   logic   [NumClasses-1:0]           grant_promoted;
   class_t                            offer_first_q;
   class_t                            grant_first_q;
@@ -353,6 +422,9 @@ module nhn_ingress_slots
       class_promoted[cls] = waiting[cls] && (age_q[cls] >= aging_threshold_i[cls]);
       grant_promoted[cls] = owed_class_i[cls] && (grant_age_q[cls] >= aging_threshold_i[cls]);
     end
+  end
+
+  always_comb begin
     for (int unsigned sent = 0; sent < 2; sent++) begin
       choice_valid[sent] = (offer_has[sent] != '0);
       choice_class[sent] = pick_class(offer_has[sent], class_promoted, offer_first_q);
@@ -584,6 +656,39 @@ module nhn_ingress_slots
                   (class_candidate[sent][cls] == '0) || (class_gnt[sent][cls] != '0))
     end
   end
+
+`ifndef SYNTHESIS
+  // entries of a class by other slots while a slot of it stays admitted, which the rounds
+  // hold to two of each, simulation only
+  logic [NumSlots-1:0][7:0] passed_q;
+  slot_mask_t               admitted;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      admitted[slot] = slot_valid_q[slot] && !slot_wait_q[slot] && !slot_held[slot]
+          && (slot_admit[0][slot] || slot_admit[1][slot]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        if (!admitted[slot]) begin
+          passed_q[slot] <= '0;
+        end else if (offer_fire && (offer_slot_q != slot_idx_t'(slot))
+                     && (offer_req_q.qos == slot_req_q[slot].qos) && (passed_q[slot] != '1)) begin
+          passed_q[slot] <= passed_q[slot] + 8'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_order_check
+    `NHN_ASSERT(a_ingress_class_order, 32'(passed_q[slot]) <= 2 * (NumSlots - 1))
+  end
+`endif
 
   `NHN_STATIC_ASSERT(g_class_turn_check, NumClasses == (1 << ClassW),
                      "the promoted-class turn wraps through the class field")
