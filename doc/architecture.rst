@@ -241,14 +241,26 @@ every two cycles under a continuous write load.
 
 The stall flag of each bank is formed from the pipeline registers and also goes
 to the ingress (``sf_bank_busy_o``), which orders requests around it as the
-interface specification describes. Without this, a
-stream whose Evicts all fall in one bank kept a request for that bank in the
-offer register, and P0 idled with the other banks while the bank drained.
-Leaving the stalled banks out of every choice, rather than only while the offer
-waits, also keeps a request that would be refused in the next cycle out of the
-offer register. The bank of each slot is two address bits of its register, and
-the mask joins the idle term of the slot, ahead of the admission compare. An
-offer whose bank is stalled ranks below any choice.
+interface specification describes. Without this, a stream whose Evicts all fall
+in one bank kept a request for that bank in the offer register, and P0 idled with
+the other banks while the bank drained. Leaving the stalled banks out of every
+choice, rather than only while the offer waits, also keeps a request that would
+be refused in the next cycle out of the offer register. The bank of each slot is
+two address bits of its register, and the mask joins the idle term of the slot,
+ahead of the admission compare. An offer whose bank is stalled ranks below any
+choice. A bank that a slot of a promoted class waits for is claimed in a
+register, and while the claim stands the slots of classes that are not promoted
+leave the choice for that bank as well. The claim is a cycle late, which only
+delays the drain.
+
+The rounds of each class are kept as one flag per slot and class, set when the
+slot's request of that class enters P0. A slot whose flag is set leaves the
+choice of that class until the round ends. The end is decided twice. For the
+choice it is taken from registers alone, as a class with no waiting request whose
+flag is clear, so the admission compare stays off the slot masks. For clearing the
+flags it also counts a slot only while its request is admitted, and the clear
+takes effect a cycle later, so a round never ends while an admitted request of
+the class is still to enter.
 
 Eviction
 ~~~~~~~~

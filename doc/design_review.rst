@@ -374,5 +374,20 @@ changed.
        and an offer that waits for such a bank gives way to a request to another
        bank.
      - ``tput_window_rand_c4`` and ``tput_window_spread_rand_c4`` in the large
-       build (the first still a known issue), and the P0 check of the
-       ``sf_pipe`` unit bench
+       build, and the P0 check of the ``sf_pipe`` unit bench
+   * - U9
+     - Classes 3 and 0 keep one SF bank loaded, and a class 0 request to it is
+       left out of every choice while the bank is stalled. The other class 0
+       requests enter meanwhile and clear the class's age, so the class is never
+       promoted, and an offer whose bank turns busy before P0 takes it is replaced
+       and moves to the back of its class, because the mask moved when it loaded.
+       The request waited more than 12,000 cycles (``bank_wait_bound`` on the
+       earlier RTL).
+     - major
+     - Each class takes its requests in rounds, in which a slot enters at most
+       once, and a round ends only when no admitted request of the class is left
+       to enter, so a request passed over for its bank holds the other slots of
+       its class to one entry each. The class then ages, and once it is promoted
+       it claims the bank, which then drains.
+     - ``bank_wait_bound`` in both builds and ``a_ingress_class_order`` in every
+       test

@@ -852,7 +852,15 @@ by that tracker.
 Retry and credit grants
 -----------------------
 
-Classes are chosen highest first, round robin inside a class.
+Classes are chosen highest first, round robin inside a class. Each class also
+takes its requests in rounds. A request slot that has entered the pipeline with a
+request of a class takes no other request of that class into the pipeline until
+the round of the class ends. The round ends once no slot is left whose request of
+the class meets the admission rules below and has not entered in it, and then
+every slot may enter once more. A request that waits in its
+slot, and is neither refused a tracker nor held for the turn of a short class,
+therefore enters after at most one entry of each other slot of its class, or two
+if its own slot had already entered in the round under way when it arrived.
 
 A request refused for lack of a tracker receives RetryAck with its ``txn_id``
 and class, and the home owes that agent a grant for that class. At most one
@@ -897,14 +905,21 @@ it cover the eviction reserve less the live evictions and that shortfall, as
 for a new request. A class below its reservation therefore takes the first
 freed tracker even when I/O requests of other classes hold grants.
 
-The order of requests has one exception, an SF bank whose posted writes hold
-the pipeline. Requests to such a bank are passed over for as long as it holds
-the pipeline, and a request already offered that waits for it gives way to the
-first request to another bank in the usual order, whatever the class of either.
-A request passed over is chosen in the usual order again once its bank no
-longer holds the pipeline, and its class keeps aging meanwhile. When that is depends on the passes already in the pipeline,
-so the order of requests to a busy bank against requests to other banks is free.
-The small and formal builds have one bank, so there the order has no exception.
+The order of requests has one exception, an SF bank whose posted writes hold the
+pipeline. Requests to such a bank are passed over for as long as it holds the
+pipeline, and a request already offered that waits for it gives way to the first
+request to another bank in the usual order, whatever the class of either. The
+rounds still hold, so while a request waits for its bank the other slots of its
+class enter at most once more each, and its class then waits and keeps aging.
+From the cycle after a promoted class starts to wait for a bank, the requests of
+classes that are not promoted are passed over for that bank too. The bank then
+drains, because only the passes already in the pipeline, re-entering passes and
+sweep passes still use it, and the waiting request enters once it has drained,
+after at most ``NumClasses`` - 1 entries of other promoted classes. The bound
+above therefore holds however long other traffic keeps the bank loaded, and each
+entry of a class that waits only for such a bank follows the previous one within
+its ``AGING_THRESHOLD``, the drain of one bank and those entries. The small and
+formal builds have one bank, so there the order has no exception.
 
 Reservations and aging
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -933,8 +948,8 @@ the pipeline. The grant age counts the cycles in which the class owes a grant an
 receives none. A class whose age has reached its ``AGING_THRESHOLD`` is promoted
 and is served ahead of every class that is not promoted. Promoted classes are
 served in turn, so a promoted class waits for at most ``NumClasses`` - 1 grants
-(or pipeline entries) of other promoted classes, not counting the entries made
-while its request is passed over for a busy SF bank.
+(or pipeline entries) of other promoted classes, and a request whose SF bank holds
+the pipeline also for that bank to drain.
 
 Short classes in turn
 ~~~~~~~~~~~~~~~~~~~~~

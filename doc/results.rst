@@ -11,7 +11,7 @@ Performance
 -----------
 
 ``make test`` prints each figure below as a ``TARGET`` or ``RESULT`` line. The figures
-of this section were measured on commit 1758cfb with the fixed-latency memory model
+of this section were measured on commit 28aa441 with the fixed-latency memory model
 (first R beat 120 cycles after AR, no backpressure). A streaming figure is the number of
 lines per cycle over a 3,000-cycle window, with every agent in class 0 (c1) or the
 agents spread over four classes (c4), on sequential (seq) or random (rand) addresses.
@@ -24,7 +24,7 @@ to a line outside it, after 1,500 cycles of warm-up.
    :header-rows: 1
    :widths: 46 14 14 26
 
-   * - Figure (``make test``, 1758cfb)
+   * - Figure (``make test``, 28aa441)
      - Large
      - Small
      - Requirement
@@ -59,46 +59,50 @@ to a line outside it, after 1,500 cycles of warm-up.
      - 0.45 / 0.11
    * - Streaming ReadShared, SF full, rand c1
      - 0.457
-     - 0.112
+     - 0.113
      - 0.45 / 0.11
    * - Streaming ReadShared, SF full, rand c4
      - 0.456
      - 0.114
      - 0.45 / 0.11
    * - Streaming ReadShared, window, seq c1
-     - 0.455
+     - 0.454
      - 0.111
      - 0.45 / 0.11
-   * - Streaming ReadShared, window, rand c4, seeds 1 to 4
-     - 0.450, 0.449 (missed), 0.450, 0.451
-     - 0.111
+   * - Streaming ReadShared, window, rand c4, seeds 1 to 8 (large)
+     - 0.451, 0.452, 0.453, 0.452, 0.452, 0.452, 0.452, 0.451
+     - 0.110
      - 0.45 / 0.11
    * - Streaming ReadShared, window, rand c4, Evicts spread over the banks
      - 0.453
-     - 0.111
+     - 0.110
      - 0.45 / 0.11
    * - Write-back streaming (commit 9feea57)
      - 0.349, 63 writes in flight
      - 0.119, 16 in flight
      - none
 
-The large build's window variant on random sets with four classes has no margin, and
-on seed 2 it misses the requirement (the seeds other than 1 were run by hand on the
-bench of ``make test``). The test places each agent's lines outside the window in sets
-128 + agent + 16k, so the Evicts of an agent all fall on the SF bank of its own class
-number. Classes are served highest first, so class 3 takes about 1,120 of the 1,350
-fills, and bank 3 carries about 0.49 reads and 0.49 writes per cycle on its one port,
-which is busy in 97% of cycles. The ingress passes over requests to a bank whose write
-buffer holds P0, which raised the figure from 0.437 (commit 66bfd61) to 0.449 to 0.451.
-The stream keeps 60.0 of the 64 trackers busy, 2.29 of them evicting, at 0.881
-pipeline passes per cycle, and the in-order window variant keeps 60.4 at 0.912.
+The large build's window variant on random sets with four classes gives 0.451 to 0.453
+on seeds 1 to 8 (the seeds other than 1 were run by hand on the bench of ``make test``).
+The test places each agent's lines outside the window in sets 128 + agent + 16k, so the
+Evicts of an agent all fall on the SF bank of its own class number. Classes are served
+highest first, so class 3 takes about 1,050 of the 1,355 fills, and bank 3 carries most
+of the Evicts on its one port. The ingress passes over requests to a bank whose write
+buffer holds P0, which raised the figure from 0.437 (commit 66bfd61) to 0.448 to 0.452
+(seeds 1 to 8, commit 36636db). Taking each class's request slots in rounds, in which a
+slot enters at most once while another of its class waits, raised it to 0.451 to 0.453,
+because the slots of class 3 that wait for bank 3 then hold the others of the class to
+one entry each and the other classes, whose Evicts go to the other banks, enter instead.
 
-Three experiments on copies, none kept, bound what a change could give. A bank whose
-writes never compete with its reads gave 0.453 on every seed, because the trackers,
-each held about 129 cycles with 4 kept for evictions, then limit the stream to about
-0.465 less the trackers that are free while they are handed on. Classes always served
-in turn gave 0.454 to 0.455, and an eviction reserve of 3 gave 0.451 to 0.454. The
-same stream with each agent's lines outside the window turned through every bank
+Experiments on copies, none kept, bound what other changes could give. On commit 1758cfb
+a bank whose writes never compete with its reads gave 0.453 on every seed, because the
+trackers, each held about 129 cycles with 4 kept for evictions, then limit the stream to
+about 0.465 less the trackers that are free while they are handed on, and classes always
+served in turn gave 0.454 to 0.455. On copies of a strict round robin inside each class,
+which gave 0.446 to 0.452, write buffers of 3 or 4 entries gave 0.449 to 0.452, an
+eviction reserve of 3 or 2 gave 0.446 to 0.452, and a bank stall predicted a cycle ahead
+for the offer choice gave 0.449 to 0.451 (seeds 1 to 4). The same stream with each
+agent's lines outside the window turned through every bank
 (``tput_window_spread_rand_c4``) gives 0.453.
 
 With the SF full, the small build's ``tput_full_*`` tests keep 14.8 to 15.0 of its 16
@@ -588,12 +592,12 @@ cells on 604f03d and to 6,274 on 9350d0d, while nhn_ingress_grant mapped to
 6,342 cells on both. The path has no margin against such a change. The large build took about 38 minutes and the small build about 9 minutes at
 a load average of 4 to 8.
 
-Commit 1758cfb carries the shipped logic. Its deferred snoops leave nhn_trackers from
+On commit 1758cfb the deferred snoops leave nhn_trackers from
 a registered issue stage, the P0 tracker counts of nhn_req_pipe add up the entries'
 own busy flags, the round-robin masks of nhn_ingress_slots follow the offer register a
 cycle late, and the grant that a refused flit gives back leaves the reservation counts
-a cycle late. The small build meets setup with the allowance again, and the large
-build's worst register-to-register slack is 70.6 ps better than on 2c827c8.
+a cycle late. The small build met setup with the allowance again, and the large
+build's worst register-to-register slack was 70.6 ps better than on 2c827c8.
 
 .. list-table::
    :header-rows: 1
@@ -635,6 +639,56 @@ nhn_snoop and the path from the P4 stage into the class masks no longer fail. Th
 small build's worst path (+74.8 ps, 44 cells) runs from the request valid register of
 nhn_ingress_slots through the grant choice into the offer registers. The large build
 took about 45 minutes and the small build about 12 minutes, while layouts and CI ran.
+
+Commit 28aa441 takes each class's request slots in rounds in nhn_ingress_slots, and a
+promoted class claims the SF bank it waits for. Both builds then fail setup with the
+allowance, each on the path from the offer valid register of nhn_ingress_slots through
+the grant choice into the offer registers, which lost 179.7 ps in the large build and
+125.6 ps in the small build against 1758cfb.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure (``make synth``, 28aa441, 350 ps allowance)
+     - Large
+     - Small
+   * - Standard cells
+     - 660,420
+     - 206,327
+   * - Standard-cell area
+     - 83,190.4 um^2
+     - 27,132.9 um^2
+   * - SF bits per tracked line (netlist macros)
+     - 39.00
+     - 39.00
+   * - Buffers added on high-fanout nets
+     - 55,363
+     - 17,079
+   * - Worst setup slack
+     - -397.3 ps
+     - -50.8 ps
+   * - Worst register-to-register slack
+     - -397.3 ps
+     - -50.8 ps
+   * - Failing endpoints, total negative slack
+     - 1,278, -114,204.1 ps
+     - 69, -2,884.0 ps
+
+In the large build the worst paths run from the offer valid register through the grant
+choice into the offer registers (-397.3 ps, 57 cells, 138 endpoints), through the
+RetryAck choice into the grant registers (-222.7 ps, 877 endpoints), from the RSP_IN
+buffer counts into the tracker class counts (-142.9 ps), from a stage valid register of
+nhn_req_pipe to ``dato_valid_o`` (-83.3 ps), from ``m_axi_bid_i`` into the AR ID of
+nhn_mem_port (-73.3 ps) and into the atomic unit's operand registers (-10.1 ps). In the
+small build all 69 failing endpoints are offer registers on the first path (45 cells).
+The round flags are set from the offer register's fire through a decode of the offered
+slot and class, which loads the offer valid register, but a copy that set them a cycle
+later from registers failed the small build by -133.9 ps on the same path, so that load
+is not the cause. A cause not yet checked is that each slot's admission term, which the
+round end also reads, no longer folds into the candidate gates. The large build took
+about 38 minutes and the small build about 10 minutes, while CI, a layout and netlist
+runs ran.
 
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -912,11 +966,11 @@ PNR_UNITS=<unit>``), and the table gives the commit of each run. Every unit pass
 sources of each unit are those that ship, with one difference of no effect: after
 commit d5ad484 the package gained a source code that marks an eviction tracker, and the
 source field keeps its width in the pnr build. nhn_rsp_out, nhn_snoop,
-nhn_trackers, nhn_ingress and nhn_req_pipe were laid out on commit 1758cfb, after the
-deferred snoop issue stage, the busy-bank offer rule, the grant room flag, the P0
-tracker counts and the CreditGrant priority changed them. For those five the memory
-figure is the peak the flow prints for its routing step, and for the others that of
-the detailed router.
+nhn_trackers and nhn_req_pipe were laid out on commit 1758cfb, after the deferred snoop
+issue stage, the busy-bank offer rule, the grant room flag, the P0 tracker counts and
+the CreditGrant priority changed them, and nhn_ingress on commit 28aa441, after its
+request slots were taken in rounds. For those five the memory figure is the peak the
+flow prints for its routing step, and for the others that of the detailed router.
 nhn_data_path was laid out on commit 4af8d8b, before the hold margin below was set, and
 meets hold at both corners without it.
 
@@ -947,7 +1001,7 @@ nhn_req_pipe).
      - 1758cfb
      - d5ad484
      - 1758cfb
-     - 1758cfb
+     - 28aa441
      - 1758cfb
      - d5ad484
      - 4af8d8b
@@ -958,7 +1012,7 @@ nhn_req_pipe).
      - 2,748
      - 8,399
      - 7,559
-     - 8,944
+     - 9,159
      - 6,814
      - 34,807
      - 33,118
@@ -969,7 +1023,7 @@ nhn_req_pipe).
      - 358.7 um^2
      - 1,073.6 um^2
      - 926.4 um^2
-     - 1,200.1 um^2
+     - 1,244.5 um^2
      - 883.8 um^2
      - 4,515.9 um^2
      - 4,785.1 um^2
@@ -980,7 +1034,7 @@ nhn_req_pipe).
      - 1,076.1 um^2
      - 6,021.4 um^2
      - 2,918.9 um^2
-     - 3,726.7 um^2
+     - 3,866.5 um^2
      - 17,759.1 um^2
      - 13,366.6 um^2
      - 15,905.5 um^2
@@ -991,7 +1045,7 @@ nhn_req_pipe).
      - 1,223.5 um^2
      - 6,362.1 um^2
      - 3,145.6 um^2
-     - 3,982.7 um^2
+     - 4,139.5 um^2
      - 18,384.8 um^2
      - 13,861.5 um^2
      - 16,430.1 um^2
@@ -1013,7 +1067,7 @@ nhn_req_pipe).
      - 3,113, 0
      - 9,389, 0
      - 8,518, 0
-     - 9,820, 0
+     - 10,064, 0
      - 7,624, 0
      - 35,775, 0
      - 33,882, 0
@@ -1035,7 +1089,7 @@ nhn_req_pipe).
      - 473.9 ps
      - 543.4 ps
      - 263.8 ps
-     - 35.6 ps
+     - 32.9 ps
      - 161.7 ps
      - 644.1 ps
      - 277.1 ps
@@ -1046,7 +1100,7 @@ nhn_req_pipe).
      - 35.4 ps
      - 41.7 ps
      - 38.6 ps
-     - 42.3 ps
+     - 48.0 ps
      - 52.1 ps
      - 80.7 ps
      - 83.6 ps
@@ -1057,7 +1111,7 @@ nhn_req_pipe).
      - 704.1 ps
      - 734.7 ps
      - 592.9 ps
-     - 489.5 ps
+     - 498.5 ps
      - 548.8 ps
      - 1,101.7 ps
      - 499.0 ps
@@ -1068,7 +1122,7 @@ nhn_req_pipe).
      - 10.9 ps
      - 36.3 ps
      - 15.8 ps
-     - 30.1 ps
+     - 25.3 ps
      - 19.9 ps
      - 36.3 ps
      - 37.3 ps
@@ -1079,7 +1133,7 @@ nhn_req_pipe).
      - 13 min, 2.6 GB
      - 20 min, 4.5 GB
      - 28 min, 3.3 GB
-     - 27 min, 3.6 GB
+     - 23 min, 3.9 GB
      - 28 min, 6.2 GB
      - 118 min, 11.3 GB
      - 85 min, 12.8 GB
@@ -1157,10 +1211,10 @@ and credit output, so the check can fail.
      - Netlist
      - Result
    * - ``make gls`` (``smoke``, seed 1)
-     - commit 1758cfb, 91,148 cells
+     - commit 28aa441, 92,594 cells
      - pass
    * - ``make gls-x``
-     - commit 1758cfb, 91,148 cells
+     - commit 28aa441, 92,594 cells
      - pass
    * - ``make gls`` (``smoke``, seed 1) with the platform's flop models
      - commit 913ac3b, 90,064 cells
@@ -1170,40 +1224,39 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` was run with ``env -i PATH=$PATH HOME=$(mktemp -d) CI=true CI_JOBS=4 bash
-.ci/run`` on a fresh clone of commit 1758cfb, with four jobs and at a lower priority,
-while a synthesis, five unit layouts and the gate-level runs shared the machine at a
-load average of about 7 to 12. The run passed in about 1,597 s, about 27 minutes, and
-``build/`` peaked at about 1,776 MB. The two failing tests are listed known issues. No
-run on two cores was measured.
+.ci/run`` on a fresh clone of commit 28aa441, with four jobs, while two syntheses, a unit
+layout and the gate-level runs shared the machine. The run passed in about 940 s, about
+16 minutes, and ``build/`` peaked at about 1,470 MB. The two failing tests are listed
+known issues. No run on two cores was measured.
 
 .. list-table::
    :header-rows: 1
    :widths: 60 20 20
 
-   * - Step (``.ci/run``, 1758cfb)
+   * - Step (``.ci/run``, 28aa441)
      - Wall-clock
      - CPU
    * - ``make lint``
-     - 82 s
-     - 41 s
+     - 29 s
+     - 44 s
    * - ``make elab``
-     - 96 s
-     - 36 s
-   * - ``make test`` (358 tests, 356 pass, the 2 failures known issues)
-     - 1,032 s
-     - 2,340 s
-   * - ``make coverage`` (100% of 2,669 lines and 2,129 branches, 11 of 11 cover
+     - 28 s
+     - 37 s
+   * - ``make test`` (364 tests, 362 pass, the 2 failures known issues)
+     - 482 s
+     - 2,146 s
+   * - ``make coverage`` (100% of 2,718 lines and 2,155 branches, 11 of 11 cover
        points)
-     - 13 s
-     - 13 s
+     - 10 s
+     - 10 s
    * - ``make mutants`` (40 CI rows, all killed)
-     - 177 s
-     - 1,040 s
+     - 184 s
+     - 962 s
    * - ``make formal``
-     - 195 s
-     - 267 s
+     - 206 s
+     - 271 s
 
-The run used about 62 minutes of CPU time on a loaded machine. The run on
+The run used about 58 minutes of CPU time. The run on
 commit f18f463 on an otherwise idle machine, passed in about 966 s with about 66
 minutes of CPU time (test 2,331 s, mutants 1,237 s, formal 291 s), so on two cores it
 would take at least 33 minutes, more than the half-hour aim.

@@ -146,18 +146,24 @@ with a counter of its own (``formal/nhn_formal_bounds.sv``). The phases of a tra
 are its states. A request is in admission from the cycle it is sent until a tracker
 holds it, and in delivery from the cycle no tracker holds it any more until its last
 completion message arrives. An Evict that completes in the pipeline never takes a
-tracker, so it spends its whole life in admission. The pass and visit limits follow
-from the design: the pipeline never stalls after P0, a woken successor inherits its
-predecessor's way pin, and P0 holds an eviction tracker for a parked replay, so no
-tracker passes the pipeline a third time. The promote limit is the specification's
-grant figure for the formal build (128 cycles) less the 64-cycle aging threshold. The
-other limits were set above the longest phase of the Verilator runs (seeds 1 to 4 of
-200,000 cycles, half of them with I/O bursts), by 10% to 25% or at least a few cycles.
-The promote limit was set that way too, at 40 cycles, until a rebuild of the harness
-with the same seed drew other random traffic and an owed grant waited 119 cycles, 15
-past that limit and within the specification's 128. The longest phases in the table
-are those of seeds 1 to 4 on the commit that set the promote limit to 64. Each property
-is asserted as ``f_<name>`` in the proofs and as ``a_formal_<name>`` in Verilator.
+tracker, so it spends its whole life in admission. The pass limit follows from the
+design, because the pipeline never stalls after P0. The visit limit is the design's
+aim: a woken successor inherits its predecessor's way pin, and P0 holds an eviction
+tracker for a parked replay. Nothing is held for a woken successor whose miss needs a
+victim, though, so a request that enters while it is woken can take the last way or
+eviction tracker it needs, and the successor then passes a third time. The promote
+limit is the specification's grant figure for the formal build (128 cycles) less the
+64-cycle aging threshold. The other limits were set above the longest phase of the
+Verilator runs (seeds 1 to 4 of 200,000 cycles, half of them with I/O bursts), by 10%
+to 25% or at least a few cycles. The promote limit was set that way too, at 40 cycles,
+until a rebuild of the harness with the same seed drew other random traffic and an
+owed grant waited 119 cycles, 15 past that limit and within the specification's 128.
+The longest phases in the table are those of seeds 1 to 4 on the commit that set the
+promote limit to 64. Each property is asserted as ``f_<name>`` in the proofs and as
+``a_formal_<name>`` in Verilator.
+
+``make formal`` runs seeds 1 and 2. Of seeds 1 to 24 on commit 28aa441, seed 6 fails
+``visit_bound`` in that way and seed 20 fails ``chain_bound``, which are known issues.
 
 .. list-table::
    :header-rows: 1

@@ -138,37 +138,37 @@ in ccache, and their cost are given in doc/results.rst (Continuous integration).
 ## Measured results
 
 The figures below are printed by `make test` as `TARGET` and `RESULT` lines and were
-measured on commit 1758cfb with the fixed-latency memory model (first R beat 120 cycles
+measured on commit 28aa441 with the fixed-latency memory model (first R beat 120 cycles
 after AR, no backpressure). A streaming figure is the number of lines per cycle over a
 3,000-cycle window, from empty caches or with the caches and SF full, so that every miss
 back-invalidates and every fill sends an Evict. The window variants keep 16 misses per
 agent in flight to a window of 128 full sets. doc/results.rst (Performance) gives every
 variant, the write-back streaming figures and the I/O port rates.
 
-| figure (`make test`, 1758cfb) | large | small | requirement |
+| figure (`make test`, 28aa441) | large | small | requirement |
 |---|---|---|---|
 | SF storage, bits per tracked line (configuration) | 39.00 | 39.00 | at most 40 |
 | latency, acceptance to AR for a filter miss | 6 cycles | 6 cycles | at most 6 |
 | latency, acceptance to SNP for a filter hit | 6 cycles | 6 cycles | at most 6 |
 | streaming ReadShared, empty caches (all four variants) | 0.458 | 0.113 | at least 0.45 / 0.11 |
 | streaming ReadShared, SF full (lowest of four variants) | 0.456 | 0.111 | at least 0.45 / 0.11 |
-| streaming ReadShared, window, in order, one class | 0.455 | 0.111 | at least 0.45 / 0.11 |
-| streaming ReadShared, window, random sets, four classes (seeds 1 to 4) | 0.450, 0.449, 0.450, 0.451; seed 2 misses | 0.111 | at least 0.45 / 0.11 |
-| streaming ReadShared, window, random sets, four classes, Evicts over every bank | 0.453 | 0.111 | at least 0.45 / 0.11 |
+| streaming ReadShared, window, in order, one class | 0.454 | 0.111 | at least 0.45 / 0.11 |
+| streaming ReadShared, window, random sets, four classes (seeds 1 to 8 in the large build) | 0.451 to 0.453 | 0.110 | at least 0.45 / 0.11 |
+| streaming ReadShared, window, random sets, four classes, Evicts over every bank | 0.453 | 0.110 | at least 0.45 / 0.11 |
 
 The other checks of a release have these results.
 
 | check | target | commit | result |
 |---|---|---|---|
-| SF bits per tracked line, netlist macros | `make synth` | 1758cfb | 39.00 in both builds |
+| SF bits per tracked line, netlist macros | `make synth` | 28aa441 | 39.00 in both builds |
 | setup at 450 MHz before placement, no wire allowance | `make synth` | 4884063 | both builds pass, large with +34.0 ps and small with +443.3 ps to spare |
-| setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | 1758cfb | large fails by -217.6 ps at 576 endpoints (-217.6 ps register to register), small passes with +74.8 ps |
-| layout of the pnr build, unit by unit, with the port budgets of syn/constraints.sdc | `make pnr` | 4af8d8b, d5ad484, ea1d2d5, 1758cfb | 10 of 10 units pass, with no DRC violation and no negative setup or hold slack at WC and BC |
-| netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 1758cfb | pass |
-| lint of the large, small, formal and pnr builds | `make lint` | 1758cfb | pass |
-| CI, four jobs | `.ci/run` | 1758cfb | pass in about 1,597 s while a synthesis and layouts ran (966 s on an idle machine on f18f463), with 356 of 358 tests (the two failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
+| setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | 28aa441 | large fails by -397.3 ps at 1,278 endpoints (-397.3 ps register to register), small fails by -50.8 ps at 69 endpoints |
+| layout of the pnr build, unit by unit, with the port budgets of syn/constraints.sdc | `make pnr` | 4af8d8b, d5ad484, ea1d2d5, 1758cfb, 28aa441 | 10 of 10 units pass, with no DRC violation and no negative setup or hold slack at WC and BC |
+| netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 28aa441 | pass |
+| lint of the large, small, formal and pnr builds | `make lint` | 28aa441 | pass |
+| CI, four jobs | `.ci/run` | 28aa441 | pass in about 940 s while syntheses, a layout and netlist runs ran (966 s on an idle machine on f18f463), with 362 of 364 tests (the two failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
 | random tests, 20 seeds | `make regress` | be8ea88 | 640 of 640 runs (the list then had 32 random tests, and now has 36) |
-| bounded proof to 18 cycles and proof harness in Verilator | `make formal` | 1758cfb | pass |
+| bounded proof to 18 cycles and proof harness in Verilator | `make formal` | 28aa441 | pass |
 | k-induction of one active tracker per line | `make formal-prove` | 753c0aa | fails its induction step on `i_buffer_steps` |
 | k-induction of one active tracker per line on the pipeline and trackers | `make formal-one-active` | e307b74 | pass in 46 s, for trackers that were not refused |
 
@@ -179,10 +179,9 @@ synth` with the wire allowance, `make pnr` passes for every unit on the shipped 
 `make gls` and `make gls-x` pass on its netlist, and the known issues hold no data
 corruption or hang. Every unit is built. These are missing:
 
-- The large build fails setup in `make synth` with the 350 ps wire allowance on
-  commit 1758cfb, by -217.6 ps at 576 endpoints (doc/results.rst, Wire allowance).
-- The large build's window streaming variant on random sets with four classes gives
-  0.449 to 0.451 lines per cycle against 0.45 and misses on one of four seeds.
+- Both builds fail setup in `make synth` with the 350 ps wire allowance on commit
+  28aa441, the large build by -397.3 ps at 1,278 endpoints and the small build by
+  -50.8 ps at 69 endpoints (doc/results.rst, Wire allowance).
 
 ## Known issues
 
@@ -190,13 +189,22 @@ Each item names what fails or is missing and why. dv/known_issues.txt lists the 
 items, one line each, with the figures.
 
 - The large build fails setup at 450 MHz in `make synth` with the 350 ps wire
-  allowance, by -217.6 ps at 576 endpoints on commit 1758cfb (-366.7 ps on 152cbf4,
-  -374.7 ps on 2c827c8). The worst paths run through the ingress offer and grant choices
-  (-217.6 ps), the RSP_IN buffer counts into the tracker class counts (-117.2 ps),
-  the B channel into the AR ID of nhn_mem_port (-73.3 ps) and the P4 stage into
-  `dato_valid_o` (-69.4 ps). The allowance is the largest loss of worst slack from
+  allowance, by -397.3 ps at 1,278 endpoints on commit 28aa441 (-217.6 ps on 1758cfb,
+  before each class took its request slots in rounds). The worst paths run from the
+  offer valid register through the grant choice into the offer registers (-397.3 ps),
+  through the RetryAck choice into the grant registers (-222.7 ps), from the RSP_IN
+  buffer counts into the tracker class counts (-142.9 ps), from the P4 stage into
+  `dato_valid_o` (-83.3 ps) and from the B channel into the AR ID of nhn_mem_port
+  (-73.3 ps). The allowance is the largest loss of worst slack from
   floorplan to routed layout among the units, and single paths lost up to 715 ps
   (doc/results.rst, Wire allowance). Only the units of the pnr build are laid out.
+- The small build fails setup in `make synth` with the 350 ps wire allowance by
+  -50.8 ps at 69 endpoints on commit 28aa441, on the path from the offer valid
+  register through the grant choice into the offer registers (45 cells), which passed
+  with +74.8 ps on 1758cfb. Marking a slot's entry in its round a cycle later from
+  registers, which took a wide decode off that register, gave -133.9 ps on a copy, so
+  the cause was not found. A cause not yet checked is that each slot's admission term
+  also feeds the round flags and no longer folds into the candidate gates.
 - In the large build `io_reserve_two_classes` and `random_io_reserve` fail because they
   do not reach their case. Under the served-in-turn rule the I/O reads of two reserved
   classes never wait together while an agent holds a granted request. The small build
@@ -205,20 +213,6 @@ items, one line each, with the figures.
   burst holds the line operations of every later burst in its direction, so the random
   I/O tests check only that a burst completes at least every 40,000 cycles. A loss of
   I/O bandwidth under agent load would not fail them.
-- The large build's `tput_window_rand_c4` gives 0.450, 0.449, 0.450 and 0.451 lines
-  per cycle on seeds 1 to 4 against 0.45, so seed 2 misses and no seed has margin. Each
-  agent's Evicts fall on the SF bank numbered by its class, and with the highest class
-  served first class 3 takes about 83% of the fills, so bank 3's one port is busy in
-  about 97% of cycles. The ingress already passes over requests to a busy bank. A bank
-  whose writes never compete with its reads, simulated as an experiment, gave 0.453,
-  and classes always served in turn gave 0.455, so the bank and the 64 trackers, each
-  held about 129 cycles, limit the figure together (doc/results.rst, Performance).
-- In the large build a request to an SF bank that holds the pipeline is passed over,
-  and an offer whose bank turns busy before P0 takes it moves to the back of its
-  class's round robin. The specification leaves that order free and states no bound
-  for it, and no test makes a bank turn busy again and again just after a request to
-  it is offered. Moving the round-robin mask only on entry to P0 broke the admission
-  bound of the proof harness, because two refused offers of one class took turns.
 - The miss and hit latency is 6 cycles, the specification's limit, and the small
   build's SF-full streaming figures are 0.110 to 0.114 against 0.11, so neither has
   margin for another cycle on the miss path.
@@ -233,6 +227,11 @@ items, one line each, with the figures.
   other property is assumed. Inclusion is not proved unbounded and has no induction
   invariants yet, and only the pass bound among the progress properties is proved by
   k-induction (doc/verification.rst, Unbounded proofs).
+- `make formal` runs the proof harness in Verilator on seeds 1 and 2. Of seeds 1 to
+  24, seed 20 exceeds the 40-cycle chain limit, which was set from seeds 1 to 4, and
+  seed 6 sees a woken chain successor pass the pipeline a third time, because a
+  request that entered while it was woken pinned the last way it needed a victim from
+  (doc/verification.rst, Progress properties).
 - The proof harness leaves the APB port idle, and its I/O master runs only in the
   `bmc` and `cover_io` tasks and the Verilator runs, where no I/O burst completes within
   the 18 cycles of the `bmc` task. A fault planted on a copy that makes an IoWriteFull
