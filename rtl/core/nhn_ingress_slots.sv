@@ -241,6 +241,7 @@ module nhn_ingress_slots
   logic                  offer_bank_busy;
   slot_mask_t            slot_bank_skip;
   slot_mask_t            slot_held;
+  slot_mask_t            slot_waiting;
   logic [NumClasses-1:0] class_promoted;
 
   if (SfBanks > 1) begin : g_bank_skip
@@ -261,8 +262,8 @@ module nhn_ingress_slots
     always_comb begin
       bank_claim = '0;
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-        if (slot_valid_q[slot] && !slot_wait_q[slot] && !slot_held[slot] && !slot_bad_q[slot]
-            && slot_bank_skip[slot] && class_promoted[slot_req_q[slot].qos]) begin
+        if (slot_waiting[slot] && slot_bank_skip[slot]
+            && class_promoted[slot_req_q[slot].qos]) begin
           bank_claim[slot_bank[slot]] = 1'b1;
         end
       end
@@ -311,6 +312,8 @@ module nhn_ingress_slots
                   && granted_hold_i[slot_req_q[slot].qos]));
       slot_idle[slot] = slot_valid_q[slot] && !slot_wait_q[slot] && !slot_offered[slot]
           && !slot_held[slot];
+      slot_waiting[slot] = slot_valid_q[slot] && !slot_wait_q[slot] && !slot_held[slot]
+          && !slot_bad_q[slot];
     end
   end
 
@@ -328,8 +331,7 @@ module nhn_ingress_slots
     round_idle = '1;
     round_end  = '1;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      if (slot_valid_q[slot] && !slot_wait_q[slot] && !slot_held[slot] && !slot_bad_q[slot]
-          && !round_done_q[slot_req_q[slot].qos][slot]) begin
+      if (slot_waiting[slot] && !round_done_q[slot_req_q[slot].qos][slot]) begin
         round_idle[slot_req_q[slot].qos] = 1'b0;
         if (slot_admit[0][slot] || slot_admit[1][slot]) begin
           round_end[slot_req_q[slot].qos] = 1'b0;
@@ -663,12 +665,7 @@ module nhn_ingress_slots
   logic [NumSlots-1:0][7:0] passed_q;
   slot_mask_t               admitted;
 
-  always_comb begin
-    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      admitted[slot] = slot_valid_q[slot] && !slot_wait_q[slot] && !slot_held[slot]
-          && (slot_admit[0][slot] || slot_admit[1][slot]);
-    end
-  end
+  assign admitted = slot_waiting & (slot_admit[0] | slot_admit[1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
