@@ -857,10 +857,10 @@ takes its requests in rounds. A request slot that has entered the pipeline with 
 request of a class takes no other request of that class into the pipeline until
 the round of the class ends. The round ends once no slot is left whose request of
 the class meets the admission rules below and has not entered in it, and then
-every slot may enter once more. A request that waits in its
-slot, and is neither refused a tracker nor held for the turn of a short class,
-therefore enters after at most one entry of each other slot of its class, or two
-if its own slot had already entered in the round under way when it arrived.
+every slot may enter once more. A request that waits in its slot, and is neither
+refused a tracker nor held for the turn of a short class, therefore enters after
+at most one entry of each other slot of its class, or two if its own slot had
+already entered in the round under way when it arrived.
 
 A request refused for lack of a tracker receives RetryAck with its ``txn_id``
 and class, and the home owes that agent a grant for that class. At most one
