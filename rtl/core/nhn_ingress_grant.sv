@@ -410,31 +410,66 @@ module nhn_ingress_grant
   // zero or above once it is held, so a grant that a draining tracker backs leaves the free
   // trackers to the shortfall of the other classes, and one that no draining tracker backs
   // needs a free tracker as a new request does.
-  logic                                     offer_take_granted;
-  margin_t [           1:0]                 need_offer;
-  logic    [           1:0][NumClasses-1:0] offer_ok;
-  logic    [NumClasses-1:0]                 grant_ok;
+  logic                                                     offer_take_granted;
+  margin_t [           1:0][           1:0]                 need_offer;
+  logic    [           1:0][           1:0][NumClasses-1:0] offer_fits;
+  logic    [           1:0][NumClasses-1:0]                 grant_fits;
+  logic    [           1:0][NumClasses-1:0]                 offer_ok;
+  logic    [NumClasses-1:0]                                 grant_ok;
 
   assign offer_take_granted = offer_take_i && offer_granted_i;
 
+  // needs without and with a tracker taken by the offer in the register
   always_comb begin
-    for (int unsigned extra = 0; extra < 2; extra++) begin
-      need_offer[extra] = margin_t'(taken_q) + margin_t'(offer_take_i) + margin_t'(trk_late_take_i)
-          + unbacked_growth(3'(grant_fire_q) + 3'(extra) - 3'(offer_take_granted), unbacked_over_q);
+    for (int unsigned take = 0; take < 2; take++) begin
+      for (int unsigned extra = 0; extra < 2; extra++) begin
+        need_offer[take][extra] = margin_t'(taken_q) + margin_t'(take) + margin_t'(trk_late_take_i)
+            + unbacked_growth(3'(grant_fire_q) + 3'(extra) - 3'((take != 0) && offer_granted_i),
+                              unbacked_over_q);
+      end
     end
   end
+
+  // The needs run from -1 to 5 trackers, so each margin is compared with every level of need
+  // from registers, and a need only selects a comparison. The offer in the register selects
+  // last, because its valid flag has the largest fanout of the terms.
+  localparam int unsigned NeedLevels = 8;
+  localparam int NeedFloor = -2;
+
+  typedef logic [NeedLevels-1:0] above_t;
+  typedef logic [$clog2(NeedLevels)-1:0] level_t;
+
+  function automatic above_t levels_above(margin_t margin);
+    above_t above;
+    for (int level = 0; level < NeedLevels; level++) begin
+      above[level] = margin > margin_t'(NeedFloor + level);
+    end
+    return above;
+  endfunction
+
+  function automatic logic above_need(above_t above, margin_t need);
+    return above[level_t'(need-margin_t'(NeedFloor))];
+  endfunction
 
   // The short class whose turn it is meets the eviction reserve alone, so it takes the margin
   // of a granted request. Both margins are registers, and the select stays off the need side.
   margin_t [NumClasses-1:0] base_class;
+  above_t  [NumClasses-1:0] class_above;
 
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      base_class[cls] = turn_short_q[cls] ? base_granted_q : base_offer_q[cls];
-      for (int unsigned extra = 0; extra < 2; extra++) begin
-        offer_ok[extra][cls] = base_class[cls] > need_offer[extra];
+      base_class[cls]  = turn_short_q[cls] ? base_granted_q : base_offer_q[cls];
+      class_above[cls] = levels_above(base_class[cls]);
+      for (int unsigned take = 0; take < 2; take++) begin
+        for (int unsigned extra = 0; extra < 2; extra++) begin
+          offer_fits[take][extra][cls] = above_need(class_above[cls], need_offer[take][extra]);
+        end
+        grant_fits[take][cls] = above_need(class_above[cls], need_offer[take][1] - margin_t'(1));
       end
-      grant_ok[cls] = base_class[cls] >= need_offer[1];
+      for (int unsigned extra = 0; extra < 2; extra++) begin
+        offer_ok[extra][cls] = offer_take_i ? offer_fits[1][extra][cls] : offer_fits[0][extra][cls];
+      end
+      grant_ok[cls] = offer_take_i ? grant_fits[1][cls] : grant_fits[0][cls];
     end
   end
 
@@ -450,8 +485,15 @@ module nhn_ingress_grant
   assign others_short_o = others_short_q;
 
   // a granted request needs only a free tracker outside the eviction reserve
-  assign granted_ok_o = base_granted_q >
-      (margin_t'(offer_take_i) + margin_t'(taken_q) + margin_t'(trk_late_take_i));
+  above_t        granted_above;
+  margin_t       granted_need;
+  logic    [1:0] granted_fits;
+
+  assign granted_above = levels_above(base_granted_q);
+  assign granted_need = margin_t'(taken_q) + margin_t'(trk_late_take_i);
+  assign granted_fits[0] = above_need(granted_above, granted_need);
+  assign granted_fits[1] = above_need(granted_above, granted_need + margin_t'(1));
+  assign granted_ok_o = offer_take_i ? granted_fits[1] : granted_fits[0];
 
   // An agent whose RSP_OUT traffic does not move (no room for a CreditGrant, or a RetryAck
   // chosen and not sent) is not sinking it, so after StallLimit cycles it gives up its turn
@@ -566,15 +608,24 @@ module nhn_ingress_grant
   assign grant_rsp_valid_o = grant_fire_o && !io_grant_o;
 
   // owed and issued grants
-  logic [NumAgents-1:0][NumClasses-1:0] owed_add;
-  logic [NumAgents-1:0][NumClasses-1:0] owed_sub;
+  logic         [NumAgents-1:0][NumClasses-1:0] owed_add;
+  logic         [NumAgents-1:0][NumClasses-1:0] owed_sub;
+  logic         [NumAgents-1:0][NumClasses-1:0] issued_sub;
+  grant_count_t [NumAgents-1:0][NumClasses-1:0] owed_base;
+  grant_count_t [NumAgents-1:0][NumClasses-1:0] issued_base;
 
+  // The grant sent is taken from the one-hot grant of its class rather than from the agent
+  // index, because the class choice arrives late. The counts are formed from the other terms
+  // first, and the grant only selects the count less or more one.
   always_comb begin
     for (int unsigned agent = 0; agent < NumAgents; agent++) begin
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
         owed_add[agent][cls] = retry_sent_i[agent] && (retry_sent_class_i[agent] == class_t'(cls));
-        owed_sub[agent][cls] = grant_rsp_valid_o && (grant_agent == agent_t'(agent))
-            && (grant_class_i == class_t'(cls));
+        owed_sub[agent][cls] = grant_fire_o && (grant_class_i == class_t'(cls)) && !io_first[cls]
+            && grant_gnt[cls][agent];
+        issued_sub[agent][cls] = used_i[agent] && (used_class_i[agent] == class_t'(cls));
+        owed_base[agent][cls] = owed_q[agent][cls] + grant_count_t'(owed_add[agent][cls]);
+        issued_base[agent][cls] = issued_q[agent][cls] - grant_count_t'(issued_sub[agent][cls]);
       end
     end
   end
@@ -590,21 +641,23 @@ module nhn_ingress_grant
     end else begin
       for (int unsigned agent = 0; agent < NumAgents; agent++) begin
         for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-          owed_q[agent][cls] <= owed_q[agent][cls] + grant_count_t'(owed_add[agent][cls])
-              - grant_count_t'(owed_sub[agent][cls]);
+          owed_q[agent][cls] <= owed_sub[agent][cls] ? owed_base[agent][cls] - grant_count_t'(1)
+              : owed_base[agent][cls];
           owed_any_q[agent][cls] <= owed_add[agent][cls] || (owed_q[agent][cls] > grant_count_t'(1))
               || (owed_any_q[agent][cls] && !owed_sub[agent][cls]);
-          issued_q[agent][cls] <= issued_q[agent][cls] + grant_count_t'(owed_sub[agent][cls])
-              - grant_count_t'(used_i[agent] && (used_class_i[agent] == class_t'(cls)));
+          issued_q[agent][cls] <= owed_sub[agent][cls] ? issued_base[agent][cls] + grant_count_t'(1)
+              : issued_base[agent][cls];
         end
       end
     end
   end
 
+  `NHN_ASSERT_NEVER(a_grant_sent_agent, grant_rsp_valid_o && !grant_gnt[grant_class_i][grant_agent])
+
   // A granted flit refused for its content gives its grant back a cycle late, which keeps the
   // decode of the REQ flits off the reservation counts. The grant is held for that cycle.
-  agent_mask_t                  lost_q;
-  class_t      [NumAgents-1:0]  lost_class_q;
+  agent_mask_t                 lost_q;
+  class_t      [NumAgents-1:0] lost_class_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -655,7 +708,7 @@ module nhn_ingress_grant
 
   logic unused_arb;
 
-  assign unused_arb = ^{grant_gnt, grant_gnt_valid};
+  assign unused_arb = ^grant_gnt_valid;
 
   // checks
   `NHN_ASSERT_NEVER(a_grant_no_room, grant_rsp_valid_o && !grant_rsp_room_i[grant_rsp_o.agent])
@@ -688,6 +741,15 @@ module nhn_ingress_grant
 
   `NHN_ASSERT(a_grant_spare, !$past(rst_ni) || (spare_none == (spare_sum_q <= 0)))
 `endif
+
+  // every need within the levels compared
+  for (genvar take = 0; take < 2; take++) begin : g_need_check
+    for (genvar extra = 0; extra < 2; extra++) begin : g_extra
+      `NHN_ASSERT(a_grant_need_levels,
+                  (need_offer[take][extra] > margin_t'(NeedFloor))
+                  && (need_offer[take][extra] < margin_t'(NeedFloor + NeedLevels)))
+    end
+  end
 
   // the turn
   `NHN_ASSERT_ONEHOT0(a_grant_turn_one, turn_short_q)

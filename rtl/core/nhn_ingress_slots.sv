@@ -112,6 +112,8 @@ module nhn_ingress_slots
   req_t                                    offer_req_q;
   logic                                    offer_needs_trk_q;
   logic                                    offer_granted_q;
+  logic                                    offer_take_q;
+  slot_mask_t                              offer_gnt_q;
   logic                                    offer_fire;
   logic                                    keep_offer;
   logic                                    load_offer;
@@ -120,7 +122,7 @@ module nhn_ingress_slots
 
   assign offer_fire      = offer_valid_q && new_ready_i;
   assign offer_fire_o    = offer_fire;
-  assign offer_take_o    = offer_valid_q && offer_needs_trk_q;
+  assign offer_take_o    = offer_take_q;
   assign offer_granted_o = offer_granted_q;
   assign offer_class_o   = offer_req_q.qos;
 
@@ -171,7 +173,7 @@ module nhn_ingress_slots
     end else begin : g_agent_granted
       assign slot_granted[slot] = slot_req_q[slot].granted;
     end
-    assign slot_offered[slot] = offer_valid_q && (offer_slot_q == SlotIdxW'(slot));
+    assign slot_offered[slot] = offer_gnt_q[slot];
     assign slot_evict_done[slot] = evict_done_i && (evict_done_src_i == src_t'(Source))
         && (evict_done_slot_i == ReqSlotW'(Local));
   end
@@ -238,11 +240,11 @@ module nhn_ingress_slots
   // choice passes over its slots and an offer waiting on it is replaced whatever its rank. A
   // promoted class waiting on a bank claims it from the next cycle, and the slots of classes
   // not promoted are passed over for it too, so that it drains.
-  logic                  offer_bank_busy;
-  slot_mask_t            slot_bank_skip;
-  slot_mask_t            slot_held;
-  slot_mask_t            slot_waiting;
-  logic [NumClasses-1:0] class_promoted;
+  logic                        offer_bank_busy;
+  slot_mask_t                  slot_bank_skip;
+  slot_mask_t                  slot_held;
+  slot_mask_t                  slot_waiting;
+  logic       [NumClasses-1:0] class_promoted;
 
   if (SfBanks > 1) begin : g_bank_skip
     logic [NumSlots-1:0][BankW-1:0] slot_bank;
@@ -254,7 +256,7 @@ module nhn_ingress_slots
     assign offer_bank_busy = offer_valid_q && bank_busy_i[offer_bank];
 
     for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
-      assign slot_bank[slot]      = set_bank(line_set(addr_line(slot_req_q[slot].addr)));
+      assign slot_bank[slot] = set_bank(line_set(addr_line(slot_req_q[slot].addr)));
       assign slot_bank_skip[slot] = bank_busy_i[slot_bank[slot]]
           || (bank_claim_q[slot_bank[slot]] && !class_promoted[slot_req_q[slot].qos]);
     end
@@ -580,26 +582,34 @@ module nhn_ingress_slots
 
   // offer: a refused offer stays unless the new choice ranks above it, and on a busy bank it
   // ranks lowest
-  assign sel_rank   = {class_promoted[sel_class], sel_class};
-  assign offer_rank = offer_bank_busy ? '0 : {class_promoted[offer_req_q.qos], offer_req_q.qos};
-  assign keep_offer = offer_valid_q && !new_ready_i && (!sel_valid || (offer_rank > sel_rank));
-  assign load_offer = sel_valid && !keep_offer;
+  assign sel_rank       = {class_promoted[sel_class], sel_class};
+  assign offer_rank     = offer_bank_busy ? '0 : {class_promoted[offer_req_q.qos], offer_req_q.qos};
+  assign keep_offer     = offer_valid_q && !new_ready_i && (!sel_valid || (offer_rank > sel_rank));
+  assign load_offer     = sel_valid && !keep_offer;
 
+  // The offered slot is also held one-hot, and whether the offer takes a tracker in a flag of
+  // its own, because the valid flag and the slot index have too many loads for the choice.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offer_valid_q     <= 1'b0;
       offer_slot_q      <= '0;
+      offer_gnt_q       <= '0;
       offer_req_q       <= '0;
       offer_needs_trk_q <= 1'b0;
+      offer_take_q      <= 1'b0;
       offer_granted_q   <= 1'b0;
     end else if (load_offer) begin
       offer_valid_q     <= 1'b1;
       offer_slot_q      <= sel_slot;
+      offer_gnt_q       <= sel_gnt;
       offer_req_q       <= sel_req;
       offer_needs_trk_q <= sel_needs_trk;
+      offer_take_q      <= sel_needs_trk;
       offer_granted_q   <= sel_granted;
     end else if (!keep_offer) begin
       offer_valid_q <= 1'b0;
+      offer_gnt_q   <= '0;
+      offer_take_q  <= 1'b0;
     end
   end
 
@@ -643,6 +653,9 @@ module nhn_ingress_slots
   `NHN_ASSERT(a_ingress_evict_done_waits, !evict_done_i || ((slot_evict_done & slot_wait_q) != '0))
   `NHN_ASSERT(a_ingress_arrive_free, (slot_arrive & slot_valid_q) == '0)
   `NHN_ASSERT_KNOWN(a_ingress_valid_known, new_valid_o)
+  `NHN_ASSERT(a_ingress_offer_gnt,
+              offer_gnt_q == ({NumSlots{offer_valid_q}} & (slot_mask_t'(1) << offer_slot_q)))
+  `NHN_ASSERT(a_ingress_offer_take, offer_take_q == (offer_valid_q && offer_needs_trk_q))
   `NHN_ASSERT_NEVER(a_ingress_retry_granted,
                     retry_fire_i && !slot_bad_q[retry_slot_i] && slot_granted[retry_slot_i])
   `NHN_ASSERT_NEVER(a_ingress_retry_offered,
@@ -662,8 +675,8 @@ module nhn_ingress_slots
 `ifndef SYNTHESIS
   // entries of a class by other slots while a slot of it stays admitted, which the rounds
   // hold to two of each, simulation only
-  logic [NumSlots-1:0][7:0] passed_q;
-  slot_mask_t               admitted;
+  logic       [NumSlots-1:0][7:0] passed_q;
+  slot_mask_t                     admitted;
 
   assign admitted = slot_waiting & (slot_admit[0] | slot_admit[1]);
 
