@@ -70,6 +70,7 @@ module nhn_write_track
   logic             b_ok;
   logic             b_ready_q;
   wt_mask_t         free_mask;
+  wt_mask_t         lookup_free;
 
   // ordering matches
   wt_mask_t         wr_match;
@@ -124,6 +125,14 @@ module nhn_write_track
   assign m_axi_bready_o = b_ready_q;
   assign b_ok = m_axi_bvalid_i && b_ready_q && valid_q[b_entry] && issued_q[b_entry];
   assign free_mask = b_ok ? wt_mask_t'(1) << b_entry : '0;
+
+  // The lookups decode BID in each entry instead of using free_mask, so the table select
+  // behind b_ok stays off the path from BID to the AR register.
+  for (genvar entry = 0; entry < NumWriteTrack; entry++) begin : g_lookup_free
+    assign lookup_free[entry] = m_axi_bvalid_i && b_ready_q && (b_entry == wt_t'(entry)) &&
+        valid_q[entry] && issued_q[entry];
+  end
+
   assign free_valid_o = b_ok;
   assign free_entry_o = b_entry;
 
@@ -149,7 +158,7 @@ module nhn_write_track
     wt_t      tail;
 
     for (genvar entry = 0; entry < NumWriteTrack; entry++) begin : g_entry
-      assign match[entry] = valid_q[entry] && tail_q[entry] && !free_mask[entry] &&
+      assign match[entry] = valid_q[entry] && tail_q[entry] && !lookup_free[entry] &&
           (line_q[entry] == lookup_line_i[port]);
     end
 
