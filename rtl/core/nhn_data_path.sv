@@ -72,6 +72,7 @@ module nhn_data_path
 
   typedef struct packed {
     trk_t       trk;
+    src_t       src;
     beat_t      data;
     logic [1:0] resp;
     logic       last;
@@ -204,6 +205,7 @@ module nhn_data_path
   // R beat register
   assign r_push = m_axi_rvalid_i && r_ready_q;
   assign r_in.trk = trk_t'(m_axi_rid_i);
+  assign r_in.src = trk_route_i[r_in.trk].src;
   assign r_in.data = m_axi_rdata_i;
   assign r_in.resp = m_axi_rresp_i;
   assign r_in.last = m_axi_rlast_i;
@@ -239,12 +241,15 @@ module nhn_data_path
   assign m_axi_rready_o = r_ready_q;
 
   // memory data routing
+  // The source is looked up as the beat enters, which keeps the P4 tracker decode off the
+  // DAT_OUT valid. It is still the tracker's source at the head, because a tracker keeps its
+  // source while busy and stays busy until its last beat has left.
   assign r_trk = r_head.trk;
   assign r_route = trk_route_i[r_trk];
   assign r_to_buf = r_route.mem_to_buf;
-  assign r_to_agent = !r_to_buf && (r_route.src < src_t'(NumAgents));
-  assign r_to_io = !r_to_buf && (r_route.src == src_t'(IoSrc));
-  assign r_agent = agent_t'(r_route.src);
+  assign r_to_agent = !r_to_buf && (r_head.src < src_t'(NumAgents));
+  assign r_to_io = !r_to_buf && (r_head.src == src_t'(IoSrc));
+  assign r_agent = agent_t'(r_head.src);
   assign r_err = (r_head.resp != 2'b00);
 
   // a beat into the data buffer yields the write port to the DAT_IN stage, and a beat to the
@@ -473,7 +478,9 @@ module nhn_data_path
 
   // each consumer reads only the fields of its own data
   logic unused_route;
-  assign unused_route = ^{r_route.data_to_io, buf_route.src, buf_route.grant, buf_route.mem_to_buf};
+  assign unused_route = ^{
+      r_route.src, r_route.data_to_io, buf_route.src, buf_route.grant, buf_route.mem_to_buf
+  };
   assign buf_busy = trk_busy_i[buf_trk_q];
   assign buf_dbuf_valid = buf_route.dbuf_valid;
   assign buf_dbuf = buf_route.dbuf;
@@ -693,6 +700,7 @@ module nhn_data_path
 
   `NHN_ASSERT_NEVER(a_r_idle_trk, m_axi_rvalid_i && !trk_busy_i[trk_t'(m_axi_rid_i)])
   `NHN_ASSERT_NEVER(a_r_head_idle_trk, r_valid && !trk_busy_i[r_trk])
+  `NHN_ASSERT_NEVER(a_r_src_kept, r_valid && (r_head.src != r_route.src))
   `NHN_ASSERT_NEVER(a_r_to_buf_none, r_valid && r_to_buf && !r_route.dbuf_valid)
   `NHN_ASSERT_NEVER(a_r_no_target, r_valid && !r_to_buf && !r_to_agent && !r_to_io)
   `NHN_ASSERT(a_r_stable, m_axi_rvalid_i && !m_axi_rready_o |=> m_axi_rvalid_i && $stable
