@@ -431,8 +431,8 @@ module nhn_ingress_grant
   end
 
   // The needs run from -1 to 5 trackers, so each margin is compared with every level of need
-  // from registers, and a need only selects a comparison. The offer in the register selects
-  // last, because its valid flag has the largest fanout of the terms.
+  // from registers, and a need only picks one comparison. The offer in the register picks
+  // between the needs with and without its tracker last.
   localparam int unsigned NeedLevels = 8;
   localparam int NeedFloor = -2;
 
@@ -447,9 +447,20 @@ module nhn_ingress_grant
     return above;
   endfunction
 
-  function automatic logic above_need(above_t above, margin_t need);
-    return above[level_t'(need-margin_t'(NeedFloor))];
+  // a need as one line per level, so that each need bit loads only its own decode
+  function automatic above_t need_level(margin_t need);
+    return above_t'(1) << level_t'(need - margin_t'(NeedFloor));
   endfunction
+
+  above_t [1:0][1:0] need_hot;
+
+  always_comb begin
+    for (int unsigned take = 0; take < 2; take++) begin
+      for (int unsigned extra = 0; extra < 2; extra++) begin
+        need_hot[take][extra] = need_level(need_offer[take][extra]);
+      end
+    end
+  end
 
   // The short class whose turn it is meets the eviction reserve alone, so it takes the margin
   // of a granted request. Both margins are registers, and the select stays off the need side.
@@ -462,9 +473,9 @@ module nhn_ingress_grant
       class_above[cls] = levels_above(base_class[cls]);
       for (int unsigned take = 0; take < 2; take++) begin
         for (int unsigned extra = 0; extra < 2; extra++) begin
-          offer_fits[take][extra][cls] = above_need(class_above[cls], need_offer[take][extra]);
+          offer_fits[take][extra][cls] = (class_above[cls] & need_hot[take][extra]) != '0;
         end
-        grant_fits[take][cls] = above_need(class_above[cls], need_offer[take][1] - margin_t'(1));
+        grant_fits[take][cls] = (class_above[cls] & (need_hot[take][1] >> 1)) != '0;
       end
       for (int unsigned extra = 0; extra < 2; extra++) begin
         offer_ok[extra][cls] = offer_take_i ? offer_fits[1][extra][cls] : offer_fits[0][extra][cls];
@@ -491,8 +502,8 @@ module nhn_ingress_grant
 
   assign granted_above = levels_above(base_granted_q);
   assign granted_need = margin_t'(taken_q) + margin_t'(trk_late_take_i);
-  assign granted_fits[0] = above_need(granted_above, granted_need);
-  assign granted_fits[1] = above_need(granted_above, granted_need + margin_t'(1));
+  assign granted_fits[0] = (granted_above & need_level(granted_need)) != '0;
+  assign granted_fits[1] = (granted_above & (need_level(granted_need) << 1)) != '0;
   assign granted_ok_o = offer_take_i ? granted_fits[1] : granted_fits[0];
 
   // An agent whose RSP_OUT traffic does not move (no room for a CreditGrant, or a RetryAck
