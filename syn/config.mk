@@ -77,3 +77,10 @@ endif
 ifeq ($(NHN_UNIT),nhn_data_path)
 export NHN_IO_LATENCY = 200
 endif
+
+# ABC maps the builds of make synth for the period less the wire allowance they are timed with
+# (syn/timing.tcl), because against the whole period it trades the paths that fail there for
+# area. The layouts of the pnr build time their own wires and keep the period.
+ifneq ($(NHN_BUILD),pnr)
+export ABC_CLOCK_PERIOD_IN_PS = 1872
+endif
