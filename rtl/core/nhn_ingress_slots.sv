@@ -240,11 +240,11 @@ module nhn_ingress_slots
   // choice passes over its slots and an offer waiting on it is replaced whatever its rank. A
   // promoted class waiting on a bank claims it from the next cycle, and the slots of classes
   // not promoted are passed over for it too, so that it drains.
-  logic                        offer_bank_busy;
-  slot_mask_t                  slot_bank_skip;
-  slot_mask_t                  slot_held;
-  slot_mask_t                  slot_waiting;
-  logic       [NumClasses-1:0] class_promoted;
+  logic                  offer_bank_busy;
+  slot_mask_t            slot_bank_skip;
+  slot_mask_t            slot_held;
+  slot_mask_t            slot_waiting;
+  logic [NumClasses-1:0] class_promoted;
 
   if (SfBanks > 1) begin : g_bank_skip
     logic [NumSlots-1:0][BankW-1:0] slot_bank;
@@ -256,7 +256,7 @@ module nhn_ingress_slots
     assign offer_bank_busy = offer_valid_q && bank_busy_i[offer_bank];
 
     for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
-      assign slot_bank[slot] = set_bank(line_set(addr_line(slot_req_q[slot].addr)));
+      assign slot_bank[slot]      = set_bank(line_set(addr_line(slot_req_q[slot].addr)));
       assign slot_bank_skip[slot] = bank_busy_i[slot_bank[slot]]
           || (bank_claim_q[slot_bank[slot]] && !class_promoted[slot_req_q[slot].qos]);
     end
@@ -582,10 +582,10 @@ module nhn_ingress_slots
 
   // offer: a refused offer stays unless the new choice ranks above it, and on a busy bank it
   // ranks lowest
-  assign sel_rank       = {class_promoted[sel_class], sel_class};
-  assign offer_rank     = offer_bank_busy ? '0 : {class_promoted[offer_req_q.qos], offer_req_q.qos};
-  assign keep_offer     = offer_valid_q && !new_ready_i && (!sel_valid || (offer_rank > sel_rank));
-  assign load_offer     = sel_valid && !keep_offer;
+  assign sel_rank   = {class_promoted[sel_class], sel_class};
+  assign offer_rank = offer_bank_busy ? '0 : {class_promoted[offer_req_q.qos], offer_req_q.qos};
+  assign keep_offer = offer_valid_q && !new_ready_i && (!sel_valid || (offer_rank > sel_rank));
+  assign load_offer = sel_valid && !keep_offer;
 
   // The offered slot is also held one-hot, and whether the offer takes a tracker in a flag of
   // its own, because the valid flag and the slot index have too many loads for the choice.
@@ -675,8 +675,8 @@ module nhn_ingress_slots
 `ifndef SYNTHESIS
   // entries of a class by other slots while a slot of it stays admitted, which the rounds
   // hold to two of each, simulation only
-  logic       [NumSlots-1:0][7:0] passed_q;
-  slot_mask_t                     admitted;
+  logic [NumSlots-1:0][7:0] passed_q;
+  slot_mask_t               admitted;
 
   assign admitted = slot_waiting & (slot_admit[0] | slot_admit[1]);
 
