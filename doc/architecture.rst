@@ -640,8 +640,10 @@ Memory read data
 
 Every R beat is written into a two-entry beat register before its ID is looked
 up. RREADY is a flop, set for the next cycle when the register will then have
-room, so it depends on no R input and on no route lookup. The route of the
-tracker named by the head beat's ID decides where the beat goes:
+room, so it depends on no R input and on no route lookup. The requester of the
+tracker named by the ID is stored with the beat as it enters, and the route of
+that tracker at the head decides where the beat goes. A tracker keeps its
+requester while it is busy, and it stays busy until its last beat has left:
 
 * A beat for an agent is sent on the requester's DAT_OUT in the cycle it leaves
   the head, straight from the beat register and past the port's flit register.
@@ -656,9 +658,9 @@ The head blocks the beats behind it, and the register fills and drops RREADY
 after two beats. The beat register takes the place of the DAT_OUT flit register
 on this path, so a read beat reaches its agent in the cycle after R. The read
 completion to the tracker is sent in the cycle after the last beat leaves the
-head. The DAT_OUT valid and the fields taken from the route are driven through
-the route lookup from the head register, so they reach the ports from logic
-rather than from flops.
+head. The DAT_OUT valid comes from the stored requester, and the flit fields
+taken from the route come through the route lookup from the head register, so
+both reach the ports from logic rather than from flops.
 
 Forwarded data
 --------------

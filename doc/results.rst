@@ -174,7 +174,11 @@ Synthesis and timing
 unit larger than the platform's keep size (1,000 NAND2 equivalents) is mapped on its
 own (``SYNTH_HIERARCHICAL``), because the flow's final ABC mapping of the flat large
 build does not finish. ``SYNTH_ARGS = -noabc`` removes only the ABC call inside Yosys
-``synth``, not that one. The netlist is loaded into OpenROAD, its high-fanout nets get
+``synth``, not that one. ABC maps the large and small builds for 1,872 ps, the period
+less the wire allowance (``ABC_CLOCK_PERIOD_IN_PS`` in ``syn/config.mk``), because
+against the whole period it gives back, for area, delay that the timing with the
+allowance then misses. The pnr build, whose layouts time their own wires, is mapped for
+the period. The netlist is loaded into OpenROAD, its high-fanout nets get
 buffer trees from ``repair_design -pre_placement``, and setup is timed at the slow
 corner (WC) against ``syn/constraints.sdc`` with no wire parasitics and with a setup
 uncertainty of 350 ps, the wire allowance (see Wire allowance). The reset input is not
@@ -690,6 +694,67 @@ round end also reads, no longer folds into the candidate gates. The large build 
 about 38 minutes and the small build about 10 minutes, while CI, a layout and netlist
 runs ran.
 
+Commits 1126513 to d694dca shorten the failing paths without changing the behaviour at
+the ports. nhn_ingress_grant compares each class margin with every level of need from
+registers, decodes each need to one line per level to pick a comparison, and lets the
+offer in the register pick last, from a flag of its own. nhn_ingress_slots holds the
+offered slot one-hot beside its index, and a CreditGrant is counted from the one-hot
+grant of its class. nhn_write_track decodes BID in each entry for the read-after-write
+lookups, and nhn_data_path stores the requester of a memory read beat as the beat
+enters. ABC maps for 1,872 ps (see above). A Yosys equivalence check of nhn_ingress
+against 69403d1, with registers matched by name, passes in both builds, as does one of
+nhn_write_track. The data path change was checked by a bounded SymbiYosys miter of the
+old and new nhn_data_path in the formal build to 12 cycles, under the tracker rules it
+relies on. ``make test`` on each of the three changes alone gave the same 362 passes as
+69403d1, no ``TARGET`` or ``RESULT`` line moved, and a port-level trace added to a copy
+of the testbench was identical in all 379 top-level runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure (``make synth``, d694dca, 350 ps allowance)
+     - Large
+     - Small
+   * - Standard cells
+     - 660,677
+     - 206,049
+   * - Standard-cell area
+     - 83,157.0 um^2
+     - 27,193.5 um^2
+   * - SF bits per tracked line (netlist macros)
+     - 39.00
+     - 39.00
+   * - Buffers added on high-fanout nets
+     - 54,871
+     - 17,370
+   * - Worst setup slack
+     - -187.1 ps
+     - 0 or more (no failing endpoint)
+   * - Worst register-to-register slack
+     - -187.1 ps
+     - +5.6 ps
+   * - Failing endpoints, total negative slack
+     - 640, -37,424.3 ps
+     - 0
+
+In the large build 468 of the failing endpoints are the owed and issued grant counts of
+nhn_ingress_grant (-187.1 ps, 52 cells), on paths from an agent's stall count through
+the grant arbiters, the grant class choice in nhn_ingress_slots and back into the
+counts. The next are 113 offer registers of nhn_ingress_slots (-127.7 ps, 51 cells),
+reached from the taken-tracker flag through the admission margins, and 59 tracker class
+counts of nhn_trackers (-122.7 ps, 45 cells), reached from the RSP_IN buffer counts of
+nhn_rsp_in. No path into nhn_mem_port or to ``dato_valid_o`` fails. The same RTL
+without the ABC setting was not synthesized; commit 1126513 with it, before the BID,
+data path and need changes, gave -202.8 ps at 698 endpoints.
+
+The small build's worst path still runs from the offer registers of nhn_ingress_slots
+through the admission margins into the offer registers. Variants of the ingress tried
+on copies gave between -53.4 ps and +66.2 ps on that path, and 1126513 with the ABC
+setting gave -44.5 ps, so the margin of +5.6 ps does not hold against a further change
+there. The small build took about 13 minutes and the large build about 79 minutes,
+while layouts, CI and other syntheses ran.
+
 Units synthesized alone
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -968,11 +1033,14 @@ commit d5ad484 the package gained a source code that marks an eviction tracker, 
 source field keeps its width in the pnr build. nhn_rsp_out, nhn_snoop,
 nhn_trackers and nhn_req_pipe were laid out on commit 1758cfb, after the deferred snoop
 issue stage, the busy-bank offer rule, the grant room flag, the P0 tracker counts and
-the CreditGrant priority changed them, and nhn_ingress on commit 28aa441, after its
-request slots were taken in rounds. For those five the memory figure is the peak the
+the CreditGrant priority changed them. nhn_mem_port was laid out on commit 1e1da2e and
+nhn_ingress on commit 806de4f, after the changes for ``make synth`` with the wire
+allowance. For those four, nhn_mem_port and nhn_ingress the memory figure is the peak the
 flow prints for its routing step, and for the others that of the detailed router.
 nhn_data_path was laid out on commit 4af8d8b, before the hold margin below was set, and
-meets hold at both corners without it.
+meets hold at both corners without it. Commit 70ac05a changed nhn_data_path afterwards
+(the requester of a memory read beat is stored as the beat enters), and that RTL was
+not laid out.
 
 Hold is repaired with 20 ps to spare (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``),
 because on commit 4af8d8b detailed routing left nine outputs of nhn_rsp_in 2.3 ps
@@ -999,9 +1067,9 @@ nhn_req_pipe).
      - d5ad484
      - 1758cfb
      - 1758cfb
-     - d5ad484
+     - 1e1da2e
      - 1758cfb
-     - 28aa441
+     - 806de4f
      - 1758cfb
      - d5ad484
      - 4af8d8b
@@ -1010,9 +1078,9 @@ nhn_req_pipe).
      - 696
      - 2,035
      - 2,748
-     - 8,399
+     - 8,313
      - 7,559
-     - 9,159
+     - 9,113
      - 6,814
      - 34,807
      - 33,118
@@ -1021,9 +1089,9 @@ nhn_req_pipe).
      - 96.9 um^2
      - 291.4 um^2
      - 358.7 um^2
-     - 1,073.6 um^2
+     - 1,068.4 um^2
      - 926.4 um^2
-     - 1,244.5 um^2
+     - 1,234.1 um^2
      - 883.8 um^2
      - 4,515.9 um^2
      - 4,785.1 um^2
@@ -1032,9 +1100,9 @@ nhn_req_pipe).
      - 310.8 um^2
      - 921.0 um^2
      - 1,076.1 um^2
-     - 6,021.4 um^2
+     - 6,017.3 um^2
      - 2,918.9 um^2
-     - 3,866.5 um^2
+     - 3,839.6 um^2
      - 17,759.1 um^2
      - 13,366.6 um^2
      - 15,905.5 um^2
@@ -1043,9 +1111,9 @@ nhn_req_pipe).
      - 391.5 um^2
      - 1,056.4 um^2
      - 1,223.5 um^2
-     - 6,362.1 um^2
+     - 6,356.9 um^2
      - 3,145.6 um^2
-     - 4,139.5 um^2
+     - 4,118.9 um^2
      - 18,384.8 um^2
      - 13,861.5 um^2
      - 16,430.1 um^2
@@ -1056,7 +1124,7 @@ nhn_req_pipe).
      - 33.3%
      - 17.8%
      - 31.7%
-     - 32.2%
+     - 32.1%
      - 43.1%
      - 33.8%
      - 30.1%
@@ -1065,9 +1133,9 @@ nhn_req_pipe).
      - 818, 0
      - 2,172, 0
      - 3,113, 0
-     - 9,389, 0
+     - 9,298, 0
      - 8,518, 0
-     - 10,064, 0
+     - 10,028, 0
      - 7,624, 0
      - 35,775, 0
      - 33,882, 0
@@ -1087,9 +1155,9 @@ nhn_req_pipe).
      - 960.0 ps
      - 656.2 ps
      - 473.9 ps
-     - 543.4 ps
+     - 530.7 ps
      - 263.8 ps
-     - 32.9 ps
+     - 35.1 ps
      - 161.7 ps
      - 644.1 ps
      - 277.1 ps
@@ -1098,9 +1166,9 @@ nhn_req_pipe).
      - 30.6 ps
      - 32.6 ps
      - 35.4 ps
-     - 41.7 ps
+     - 44.4 ps
      - 38.6 ps
-     - 48.0 ps
+     - 49.2 ps
      - 52.1 ps
      - 80.7 ps
      - 83.6 ps
@@ -1109,9 +1177,9 @@ nhn_req_pipe).
      - 1,286.6 ps
      - 782.6 ps
      - 704.1 ps
-     - 734.7 ps
+     - 728.0 ps
      - 592.9 ps
-     - 498.5 ps
+     - 501.2 ps
      - 548.8 ps
      - 1,101.7 ps
      - 499.0 ps
@@ -1120,9 +1188,9 @@ nhn_req_pipe).
      - 13.6 ps
      - 35.3 ps
      - 10.9 ps
-     - 36.3 ps
+     - 35.0 ps
      - 15.8 ps
-     - 25.3 ps
+     - 26.1 ps
      - 19.9 ps
      - 36.3 ps
      - 37.3 ps
@@ -1131,9 +1199,9 @@ nhn_req_pipe).
      - 6 min, 1.3 GB
      - 9 min, 1.7 GB
      - 13 min, 2.6 GB
-     - 20 min, 4.5 GB
+     - 46 min, 4.3 GB
      - 28 min, 3.3 GB
-     - 23 min, 3.9 GB
+     - 57 min, 4.0 GB
      - 28 min, 6.2 GB
      - 118 min, 11.3 GB
      - 85 min, 12.8 GB

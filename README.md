@@ -162,8 +162,8 @@ The other checks of a release have these results.
 |---|---|---|---|
 | SF bits per tracked line, netlist macros | `make synth` | 28aa441 | 39.00 in both builds |
 | setup at 450 MHz before placement, no wire allowance | `make synth` | 4884063 | both builds pass, large with +34.0 ps and small with +443.3 ps to spare |
-| setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | 28aa441 | large fails by -397.3 ps at 1,278 endpoints (-397.3 ps register to register), small fails by -50.8 ps at 69 endpoints |
-| layout of the pnr build, unit by unit, with the port budgets of syn/constraints.sdc | `make pnr` | 4af8d8b, d5ad484, ea1d2d5, 1758cfb, 28aa441 | 10 of 10 units pass, with no DRC violation and no negative setup or hold slack at WC and BC |
+| setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | d694dca | small passes with +5.6 ps register to register; large fails by -187.1 ps at 640 endpoints (-187.1 ps register to register) |
+| layout of the pnr build, unit by unit, with the port budgets of syn/constraints.sdc | `make pnr` | 4af8d8b, d5ad484, ea1d2d5, 1758cfb, 1e1da2e, 806de4f | 10 of 10 units pass, with no DRC violation and no negative setup or hold slack at WC and BC; nhn_data_path was not laid out again after commit 70ac05a changed it |
 | netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 28aa441 | pass |
 | lint of the large, small, formal and pnr builds | `make lint` | 28aa441 | pass |
 | CI, four jobs | `.ci/run` | 28aa441 | pass in about 940 s while syntheses, a layout and netlist runs ran (966 s on an idle machine on f18f463), with 362 of 364 tests (the two failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
@@ -179,9 +179,10 @@ synth` with the wire allowance, `make pnr` passes for every unit on the shipped 
 `make gls` and `make gls-x` pass on its netlist, and the known issues hold no data
 corruption or hang. Every unit is built. These are missing:
 
-- Both builds fail setup in `make synth` with the 350 ps wire allowance on commit
-  28aa441, the large build by -397.3 ps at 1,278 endpoints and the small build by
-  -50.8 ps at 69 endpoints (doc/results.rst, Wire allowance).
+- The large build fails setup in `make synth` with the 350 ps wire allowance on commit
+  d694dca by -187.1 ps at 640 endpoints (doc/results.rst, Wire allowance).
+- nhn_data_path was last laid out on commit 4af8d8b. Commit 70ac05a, which stores the
+  requester of a memory read beat as it enters, was not laid out.
 
 ## Known issues
 
@@ -189,22 +190,18 @@ Each item names what fails or is missing and why. dv/known_issues.txt lists the 
 items, one line each, with the figures.
 
 - The large build fails setup at 450 MHz in `make synth` with the 350 ps wire
-  allowance, by -397.3 ps at 1,278 endpoints on commit 28aa441 (-217.6 ps on 1758cfb,
-  before each class took its request slots in rounds). The worst paths run from the
-  offer valid register through the grant choice into the offer registers (-397.3 ps),
-  through the RetryAck choice into the grant registers (-222.7 ps), from the RSP_IN
-  buffer counts into the tracker class counts (-142.9 ps), from the P4 stage into
-  `dato_valid_o` (-83.3 ps) and from the B channel into the AR ID of nhn_mem_port
-  (-73.3 ps). The allowance is the largest loss of worst slack from
-  floorplan to routed layout among the units, and single paths lost up to 715 ps
-  (doc/results.rst, Wire allowance). Only the units of the pnr build are laid out.
-- The small build fails setup in `make synth` with the 350 ps wire allowance by
-  -50.8 ps at 69 endpoints on commit 28aa441, on the path from the offer valid
-  register through the grant choice into the offer registers (45 cells), which passed
-  with +74.8 ps on 1758cfb. Marking a slot's entry in its round a cycle later from
-  registers, which took a wide decode off that register, gave -133.9 ps on a copy, so
-  the cause was not found. A cause not yet checked is that each slot's admission term
-  also feeds the round flags and no longer folds into the candidate gates.
+  allowance, by -187.1 ps at 640 endpoints on commit d694dca (-417.6 ps at 1,030
+  endpoints on 69403d1). The worst paths run from an agent's stall count through the
+  grant arbiters and the grant class choice into the owed and issued grant counts
+  (-187.1 ps), from the taken-tracker flag through the admission margins into the offer
+  registers (-127.7 ps) and from the RSP_IN buffer counts into the tracker class counts
+  (-122.7 ps). The allowance is the largest loss of worst slack from floorplan to
+  routed layout among the units, and single paths lost up to 715 ps (doc/results.rst,
+  Wire allowance). Only the units of the pnr build are laid out.
+- The small build passes `make synth` with +5.6 ps on commit d694dca. Variants of the
+  ingress tried on copies moved its worst path, from the offer registers through the
+  admission margins back into them, between -53.4 ps and +66.2 ps, so a further change
+  on that path can make it fail again.
 - In the large build `io_reserve_two_classes` and `random_io_reserve` fail because they
   do not reach their case. Under the served-in-turn rule the I/O reads of two reserved
   classes never wait together while an agent holds a granted request. The small build
