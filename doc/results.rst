@@ -1279,10 +1279,10 @@ and credit output, so the check can fail.
      - Netlist
      - Result
    * - ``make gls`` (``smoke``, seed 1)
-     - commit 28aa441, 92,594 cells
+     - commit 08b06dd, 91,505 cells
      - pass
    * - ``make gls-x``
-     - commit 28aa441, 92,594 cells
+     - commit 08b06dd, 91,505 cells
      - pass
    * - ``make gls`` (``smoke``, seed 1) with the platform's flop models
      - commit 913ac3b, 90,064 cells

@@ -164,9 +164,9 @@ The other checks of a release have these results.
 | setup at 450 MHz before placement, no wire allowance | `make synth` | 4884063 | both builds pass, large with +34.0 ps and small with +443.3 ps to spare |
 | setup at 450 MHz before placement, 350 ps wire allowance | `make synth` | d694dca | small passes with +5.6 ps register to register; large fails by -187.1 ps at 640 endpoints (-187.1 ps register to register) |
 | layout of the pnr build, unit by unit, with the port budgets of syn/constraints.sdc | `make pnr` | 4af8d8b, d5ad484, ea1d2d5, 1758cfb, 1e1da2e, 806de4f | 10 of 10 units pass, with no DRC violation and no negative setup or hold slack at WC and BC; nhn_data_path was not laid out again after commit 70ac05a changed it |
-| netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 28aa441 | pass |
+| netlist smoke test, netlist from X through reset | `make gls`, `make gls-x` | 08b06dd | pass |
 | lint of the large, small, formal and pnr builds | `make lint` | 28aa441 | pass |
-| CI, four jobs | `.ci/run` | 28aa441 | pass in about 940 s while syntheses, a layout and netlist runs ran (966 s on an idle machine on f18f463), with 362 of 364 tests (the two failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
+| CI, four jobs | `.ci/run` | b489f96 | pass in about 1,590 s while a synthesis, two layouts and netlist runs ran (966 s on an idle machine on f18f463), with 362 of 364 tests (the two failures are listed known issues), 100% of lines and branches, 11 of 11 cover points, 40 of 40 CI mutants killed |
 | random tests, 20 seeds | `make regress` | be8ea88 | 640 of 640 runs (the list then had 32 random tests, and now has 36) |
 | bounded proof to 18 cycles and proof harness in Verilator | `make formal` | 28aa441 | pass |
 | k-induction of one active tracker per line | `make formal-prove` | 753c0aa | fails its induction step on `i_buffer_steps` |
@@ -202,6 +202,8 @@ items, one line each, with the figures.
   ingress tried on copies moved its worst path, from the offer registers through the
   admission margins back into them, between -53.4 ps and +66.2 ps, so a further change
   on that path can make it fail again.
+- nhn_data_path was last laid out on commit 4af8d8b. Commit 70ac05a changed it and was
+  not laid out again, so `make pnr` of that unit on the shipped RTL is unchecked.
 - In the large build `io_reserve_two_classes` and `random_io_reserve` fail because they
   do not reach their case. Under the served-in-turn rule the I/O reads of two reserved
   classes never wait together while an agent holds a granted request. The small build
